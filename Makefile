@@ -1,0 +1,70 @@
+# Luskentyre-MCFE build and test
+
+BUILD ?=
+TEST ?=
+SEED ?= 1
+JOBS ?= $(shell nproc)
+OUT ?= build
+
+RTL_F := rtl/rtl.f
+SIM_F := rtl/sim.f
+TB_F := dv/tb/tb.f
+MODEL_C := dv/model/lmf_model.c
+SUITE := dv/tests/suite.txt
+TOPS := lmf_top lmf_top_min
+
+include tools/flow.mk
+
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit model clean
+
+all: lint test elab
+
+# Lint both shipped builds
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for top in $(TOPS); do \
+	  echo "lint: verilator -Wall, top $$top"; \
+	  verilator --lint-only -Wall --top-module $$top -f $(SIM_F) -f $(RTL_F) || exit 1; \
+	done
+
+lint-slang:
+	@for top in $(TOPS); do \
+	  echo "lint: slang, top $$top"; \
+	  slang -q --top $$top -f $(SIM_F) -f $(RTL_F) || exit 1; \
+	done
+
+# Run one test, or the suite of one build (both builds when BUILD is empty)
+ifeq ($(TEST),)
+test:
+	@mkdir -p $(OUT)/tests
+	@dv/run_suite.sh $(SUITE) "$(BUILD)" $(JOBS) $(OUT)/tests "$(MAKE) --no-print-directory run-one"
+else
+test: run-one
+endif
+
+run-one:
+	@mkdir -p $(OUT)/tests
+	@echo "test: $(TEST) seed $(SEED) build $(or $(BUILD),default)"
+	@$(call sim_test,$(TEST),$(SEED),$(or $(BUILD),default),$(OUT)/tests/$(TEST).$(SEED).$(or $(BUILD),default).log)
+
+# Unit benches of the scheduler, the ROB and the write buffer
+unit:
+	@for bench in sched rob wbuf; do \
+	  $(call sim_unit,$$bench,$(SEED),$(OUT)/unit/$$bench.$(SEED).log) || exit 1; \
+	done
+
+# Elaborate each build for synthesis: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(OUT)/elab
+	@for top in $(TOPS); do \
+	  echo "elab: $$top"; \
+	  $(call elab_check,$$top,$(OUT)/elab/$$top.log) || exit 1; \
+	done
+
+# Ordering models, outside CI
+model:
+	@$(MAKE) --no-print-directory -C model OUT=$(abspath $(OUT))/model
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,133 @@
+Design review
+=============
+
+The plan of the block was reviewed against the requirements before design
+work began, and a second time later. Each reviewer worked concrete cases
+through the plan: requests that meet on the same state, full queues, errors
+and resets in mid-operation, and the budgets. The table keeps every fault that
+was shown with a failing case, the fix taken into the design, and the test or
+run that covers it. A test named here is a make test (``make test TEST=name``)
+unless it says otherwise. Where the covering test is not yet in the suite, the
+entry says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A write merges into an entry after the entry has qualified. Select picks
+       it on the old qualification and frees the line, so the merged beats land
+       in a freed or reused line and the write is lost after an OKAY B.
+     - critical
+     - A merge sets ``merge_pending`` on the target until the merged line's last
+       beat is written. Qualify and select both mask it.
+     - Not yet in the suite: same-line writes from one to three ports with the
+       second AW swept across the target's pipeline, with the write path.
+   * - After reset the home node holds all 32 credits and sends nothing. IDLE
+       needs every credit at the block, so it never rises and no register can
+       be rewritten.
+     - critical
+     - Quiesce request output and a credit-return input per subchannel. IDLE's
+       credit term is true in the min build.
+     - Not yet in the suite: comes with the coherent port.
+   * - The forward buffer was checked for room at qualify, two cycles before
+       select. A run of forwarded reads with returns every cycle overfills it.
+     - critical
+     - Forward-buffer lines are credits taken at select and returned when the
+       line is written to the ROB.
+     - Assertion in the ROB on a push into a full forward buffer; the forwarding
+       test comes with the write path.
+   * - A starvation-urgent write is pinned by a forwarded read that is itself a
+       blocked row hit of the same bank. Nothing is picked from that bank again.
+     - critical
+     - Forwarded reads are never blocked by starvation and are allowed in either
+       mode.
+     - Scheduler unit bench (``make unit``); the top-level sequence comes with
+       the write path.
+   * - Per-port ROB limits summing above a bank's AXI lines let two ports fill
+       each other's bank with younger same-ID lines, and every AXI read hangs.
+     - critical
+     - The CSR refuses limits summing above 48 (64 in the min build). Admission
+       keeps each port within its limit in each bank.
+     - ``rob_limits``
+   * - One read port per ROB bank releases only 5/3 lines per cycle with three
+       ports, and dispatch settles near 0.83 per subchannel.
+     - major
+     - Each ROB bank is two copies written together, giving two read ports per
+       bank.
+     - ROB unit bench (``make unit``), at least 1.94 lines released per cycle;
+       ``dispatch_rate``
+   * - A narrow WRAP burst leaves its first line and comes back. One request per
+       line returns wrong data, frees the line early, or deadlocks against its
+       own successor.
+     - critical
+     - A line request covers one unbroken run of beats, so such a burst requests
+       its first line twice.
+     - ``rd_narrow_wrap``; writes come with the write path
+   * - Read queues of depth 4 admit 0.964 lines per subchannel per cycle even
+       with an ideal downstream.
+     - major
+     - Read queues are 8 deep.
+     - ``dispatch_rate``
+   * - Best-effort reads can hold over 40 entries of one bank, all urgent. A
+       coherent read to that bank waits about 330 cycles, over the 256 bound.
+     - major
+     - AXI admission is refused for a bank holding ``bank_queue_max`` AXI
+       entries (reset 16).
+     - The model checks the cap at every admission in every test; the coherent
+       latency run comes with the coherent port.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Write mode with a lone write picked, then a read and a younger write to
+       one line. Write mode bars the read because a write is pending, the write
+       waits for the read, and the batch never completes.
+     - critical
+     - Mode decisions ignore writes that cannot be picked. Write mode ends,
+       whatever the batch, when no write can be picked and a read is pending.
+     - Scheduler unit bench (``make unit``); the top-level sequence comes with
+       the write path.
+   * - After a reset in mid-traffic, back-end returns of the old reads arrive
+       as data for new reads, and old credit pulses overfill the credit count.
+     - critical
+     - Input ``be_idle`` per subchannel. After reset the block ignores returns
+       and credit pulses and keeps its ports closed until ``be_idle`` is seen.
+       The home node discards its credits on reset.
+     - ``reset_mid_traffic``
+   * - A write that cannot be picked (W data held back, or pinned again and
+       again) turns urgent and shuts its bank to every row hit, coherent ones
+       included.
+     - major
+     - Only an entry that could be picked now blocks row hits. A
+       starvation-urgent write refuses new forwards and merges.
+     - Scheduler unit bench (``make unit``); the top-level sequence comes with
+       the write path.
+   * - In the min build, row hits in other banks qualify every cycle and a row
+       miss in a quiet bank is never picked, because its bypass counter counts
+       only picks to its own bank.
+     - major
+     - Every entry counts the cycles it waits while eligible and turns urgent at
+       ``wait_limit``.
+     - Scheduler unit bench (``make unit``)
+   * - Two ports weighted 3:1 reading both subchannels get about 50/50, because
+       each port is limited to one line per cycle and per-subchannel
+       arbitration gives the spare slots to the lighter port.
+     - major
+     - QoS keeps one deficit account per port across both subchannels and holds
+       back a port that has used its share while another has work waiting.
+     - Not yet in the suite: comes with QoS.

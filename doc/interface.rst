@@ -1,0 +1,502 @@
+Interface specification
+=======================
+
+Luskentyre-MCFE is the front end of a two-subchannel DDR5 memory controller.
+It takes reads and writes from three AXI4 slave ports and a credited coherent
+port, holds them in one pool of 64 entries per subchannel, orders them by line
+address, schedules them with an age matrix, and sends at most one 64-byte line
+per subchannel per cycle to the DRAM command back end over a credited
+transaction interface. Read data comes back out of order and leaves through a
+128-line reorder buffer (ROB). This page specifies everything that can be seen
+at the block's ports and registers. The register map is in the register page
+(``registers.rst``) and the unit structure in the microarchitecture page
+(``microarchitecture.rst``).
+
+Build options
+-------------
+
+The build is chosen by the configuration struct ``lmf_cfg_t`` in ``lmf_pkg``.
+Two builds ship.
+
+=========  ============  ================  ===========
+Build      Coherent      Read forwarding   QoS
+=========  ============  ================  ===========
+default    present       present           present
+min        left out      left out          left out
+=========  ============  ================  ===========
+
+A left-out feature is removed from the logic. Its ports stay in place: outputs
+are driven inactive (zero) and inputs are ignored. Without QoS, arbitration
+across AXI ports is round robin and every AXI read is best effort.
+
+Clock and reset
+---------------
+
+The block has one clock ``clk`` (360 MHz in the reference flow) and one
+active-low reset ``rst_n``. Assertion is asynchronous. Deassertion is
+synchronized inside the block, so the logic leaves reset two cycles after
+``rst_n`` rises. APB runs on ``clk``.
+
+A reset clears every request in flight, including posted writes that have not
+been dispatched. Their data is lost. While reset is asserted, and until the
+block opens, no port accepts a transfer: AWREADY, WREADY, ARREADY and PREADY
+are low and no coherent credit is granted. Outputs are inactive in reset
+(every valid low, ``irq`` low).
+
+After reset the block does not know what the back end still holds, so it
+waits for the back end. For each subchannel it ignores ``be_ret_valid`` and
+``be_cmd_credit`` until it has seen ``be_idle`` high in some cycle after
+reset. From the next cycle it owns ``be_credits`` (16) command credits for that
+subchannel and acts on returns and credit pulses. The AXI ports and the APB
+port open once both subchannels are open, and the coherent port then grants
+its credits. The back end must drop or finish every command of the block
+before it raises ``be_idle``, and must raise it within a bounded time.
+
+The home node discards all its coherent credits when it sees the block in
+reset (``coh_credit_grant`` low and no response) and must not send a request
+until it is granted new credits.
+
+Ports
+-----
+
+Widths come from ``lmf_pkg``. Struct ports carry one struct per AXI port or
+per subchannel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - Clock, active-low reset
+   * - ``axi_aw``, ``axi_awvalid``, ``axi_awready``
+     - in, in, out
+     - ``axi_ax_t`` x3
+     - AXI4 write address (ID 8 bits, ADDR 40, LEN, SIZE, BURST, LOCK, CACHE,
+       PROT, QOS)
+   * - ``axi_w``, ``axi_wvalid``, ``axi_wready``
+     - in, in, out
+     - ``axi_w_t`` x3
+     - AXI4 write data (DATA 512, STRB 64, LAST)
+   * - ``axi_b``, ``axi_bvalid``, ``axi_bready``
+     - out, out, in
+     - ``axi_b_t`` x3
+     - AXI4 write response (ID, RESP)
+   * - ``axi_ar``, ``axi_arvalid``, ``axi_arready``
+     - in, in, out
+     - ``axi_ax_t`` x3
+     - AXI4 read address
+   * - ``axi_r``, ``axi_rvalid``, ``axi_rready``
+     - out, out, in
+     - ``axi_r_t`` x3
+     - AXI4 read data (ID, DATA, RESP, LAST)
+   * - ``coh_req_valid``, ``coh_req``
+     - in
+     - ``coh_req_t``
+     - Coherent request (op, tag 8 bits, line address A[39:6], data, byte
+       mask); no ready
+   * - ``coh_credit_grant``
+     - out
+     - 2 bits
+     - One credit per pulse, per subchannel
+   * - ``coh_credit_return``
+     - in
+     - 2 bits
+     - The home node gives back one unused credit per pulse, per subchannel
+   * - ``coh_quiesce_req``
+     - out
+     - logic
+     - Asks the home node to stop sending and return unused credits
+   * - ``coh_rsp_valid``, ``coh_rsp``
+     - out
+     - ``coh_rsp_t``
+     - Coherent response (ReadData or WriteAck, tag, data, error); no ready
+   * - ``be_cmd_valid``, ``be_cmd``
+     - out
+     - ``be_cmd_t`` x2
+     - Back-end command (write, rank, bank group, bank, row, column, tag 7
+       bits, last-to-bank hint, urgent hint, data, byte mask)
+   * - ``be_cmd_credit``
+     - in
+     - 2 bits
+     - One command credit returned per pulse
+   * - ``be_ret_valid``, ``be_ret``
+     - in
+     - ``be_ret_t`` x2
+     - Read return (tag, data, error); always accepted
+   * - ``be_evt_valid``, ``be_evt``
+     - in
+     - ``be_evt_t`` x2
+     - Bank status event (rank, bank group, bank, row-open flag, row, busy
+       cycles)
+   * - ``be_refresh_busy``
+     - in
+     - 2 x 2 bits
+     - Per subchannel and rank, high while the rank is in refresh
+   * - ``be_idle``
+     - in
+     - 2 bits
+     - The back end holds nothing of the block (see Clock and reset)
+   * - ``psel`` ... ``pslverr``
+     - APB4
+     - 12-bit address, 32-bit data
+     - Registers
+   * - ``irq``
+     - out
+     - logic
+     - Level, any enabled error status bit set
+   * - ``admit_evt``
+     - out
+     - ``admit_evt_t`` x2
+     - One admission per subchannel per cycle (see Event ports)
+   * - ``pick_evt``
+     - out
+     - ``pick_evt_t`` x2
+     - One pick per subchannel per cycle
+
+AXI ports
+---------
+
+Acceptance and limits
+~~~~~~~~~~~~~~~~~~~~~
+
+Each AXI port accepts up to 64 read bursts and 64 write bursts outstanding. A
+read burst is outstanding from its AR handshake to its last R beat, a write
+burst from its AW handshake to its B handshake. IDs are 8 bits and any mix of
+IDs may be outstanding. W beats are accepted only for an accepted AW, in AW
+order, so a master that drives W before AW waits for AWREADY. While QUIESCE is
+set, AR and AW are not accepted, and W beats of accepted writes still are.
+
+Bursts and line requests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst is split into line requests of 64 bytes. A line request covers one
+unbroken run of beats within one line. INCR bursts are split in address order.
+WRAP bursts are split in beat order starting with the critical line, so a WRAP
+burst of 128 or more bytes wraps into the lower line after the upper one. A
+narrow burst (SIZE below 64 bytes) gives one request per run of consecutive
+beats in one line. A narrow WRAP burst whose beats leave the first line and come
+back to it therefore requests that line twice, as two separate requests, in
+beat order. For example, SIZE 32 bytes, LEN 3 (four beats) at address 0x60
+touches line 1 (0x60), line 0 (0x00, 0x20) and line 1 again (0x40), and gives
+three requests.
+
+Line requests of one burst are issued in order, one per cycle. The line
+address of a request is A[39:6] of its first beat.
+
+Read data
+~~~~~~~~~
+
+R carries one beat per cycle per port. RDATA on every beat is the whole line
+of the beat's line request, so the active byte lanes of a narrow beat are the
+lanes of its address within the line. A testbench must check only the active
+lanes. RLAST is set on the last beat of the burst. RRESP is per beat: OKAY, or
+the error of that beat's line (below).
+
+Read responses of one ID on one port are returned in AR order. Responses of
+different IDs can be returned in any order and can interleave, at line request
+boundaries only: the beats of one line request are never split by another
+burst's beats.
+
+Write responses
+~~~~~~~~~~~~~~~
+
+A write is posted. B is sent when every beat of the burst has been written into
+the write buffer, before the data reaches DRAM. B responses of one port are
+returned in AW order, so also in per-ID order.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+An error response is sent without any memory access for the affected beats.
+Each case sets an error status bit and captures the address (register page).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Response
+   * - FIXED burst; WRAP with LEN+1 not 2, 4, 8 or 16; WRAP address not aligned
+       to SIZE; INCR crossing a 4 KB boundary; SIZE above 64 bytes
+     - SLVERR on every R beat of the burst, or on B; all W beats of the burst are
+       taken and dropped
+   * - A line request beyond the programmed capacity (Address map)
+     - DECERR on that request's R beats; for a write, the request's beats are
+       dropped and B is DECERR (SLVERR wins when both apply)
+   * - Exclusive access (AxLOCK)
+     - Done as a normal access, answered OKAY (exclusive access is not
+       supported)
+   * - WLAST on a beat other than beat LEN, or missing on beat LEN
+     - Error status bit only; the port follows AWLEN
+   * - Back-end return with its error flag
+     - SLVERR on every R beat of that line request
+
+Address map
+-----------
+
+The map works on the line address L = A[39:6] (34 bits; L bit i is A bit
+i + 6). Programmed fields (register page) give an L bit index for the
+subchannel bit, the rank bit, the three bank-group bits, the two bank bits and
+the six column bits. The row is the remaining 21 L bits in ascending order of
+index. The programmed row width ``row_bits`` (at most 18) is the number of row
+bits the memory has: a line whose compressed row has a set bit at position
+``row_bits`` or above is beyond capacity. The row sent to the back end is the low
+18 bits of the compressed value.
+
+Each bank-group bit and bank bit is XORed with the parity of (row AND its
+18-bit hash mask). The subchannel bit is never hashed, so the home node can
+compute it. The bank index used by the scheduler is {rank, bank group, bank}
+after hashing.
+
+The reset map is:
+
+===========  ========================  ===========
+Field        L bits (A bits)           Hash mask
+===========  ========================  ===========
+subchannel   0 (6)                     never
+column       1 to 6 (7 to 12)          none
+bank group   7 to 9 (13 to 15)         0
+bank         10, 11 (16, 17)           0
+rank         12 (18)                   none
+row          13 to 33 (19 to 39)       none
+===========  ========================  ===========
+
+With 18 row bits the reset capacity is 2^31 lines (128 GiB). A line address
+with any of A[39:37] set is beyond capacity.
+
+Ordering
+--------
+
+Each subchannel admits at most one request per cycle. Admission order within a
+subchannel is the order of that subchannel's memory: every read returns, for
+each byte, the data of the newest write to that byte admitted before the read
+in its subchannel, or the memory contents if there is none. The admit event port
+shows the order. A line belongs to exactly one subchannel, so this defines the
+result of every access.
+
+Requests from one port
+~~~~~~~~~~~~~~~~~~~~~~
+
+A port's read line requests to one subchannel are admitted in split order, and
+so are its write line requests to one subchannel. Reads and writes of one port
+have no order against each other: a master that needs a read to see its own
+write waits for B first, as AXI requires. The same holds between ports.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two ports write one line in the same cycle
+     - Admission takes them in consecutive cycles in arbitration order. The
+       order is free; the admit events show it, and the line then holds, per
+       byte, the data of the one admitted later where it wrote the byte
+   * - A read and a write of one line, different ports
+     - Order free; the read sees the write exactly when it was admitted after it
+   * - A read fully covered by a pending write (default build)
+     - The read is served from the write buffer (forwarded, seen on the admit
+       event) with the write's data; the result is the same as through DRAM
+   * - A read partly covered by a pending partial write
+     - The read waits for the write to reach the back end and reads DRAM; the
+       result per byte is as the ordering rule above says
+   * - A write to a line whose newest pending request is a complete write
+     - Merged into that write (seen on the admit event), unless the target is
+       pinned by a forwarded read, awaiting merged data or starvation-urgent;
+       then it takes its own entry behind it
+   * - Requests of one AXI ID with AxCACHE[1] = 0 (non-modifiable), one
+       subchannel
+     - Dispatched in admission order
+   * - A coherent request and an AXI request to one line
+     - Order free; the ordering rule applies to the order admitted
+   * - A read return and a forwarded line for one ROB bank in the same cycle
+     - The return is written first; the forwarded line waits in its buffer
+
+The back end must perform the commands it receives for one line in the order
+it receives them. The block sends commands to one line in admission order.
+
+Admission
+---------
+
+An admitted request takes one pool entry of its subchannel (64 per
+subchannel), except a merged write, which takes none. A read also takes one ROB
+line of its subchannel's half of the ROB (64 lines each).
+
+Classes
+~~~~~~~
+
+There are four classes: coherent (C, reads and writes of the coherent port),
+AXI real-time read (RT), AXI best-effort read (BE) and AXI write (W). An AXI
+read is RT when QoS is built and its ARQOS is at or above the port's programmed
+real-time level; otherwise it is BE.
+
+Each class c has a reserve r_c and an exponent k_c in -3..3 (alpha_c = 2^k_c).
+The shared part is S = 64 minus the sum of the reserves. With occ_c the
+class's entries in the subchannel, u_c = max(0, occ_c - r_c) and F = S minus
+the sum of all u_c, a request of class c may be admitted when occ_c < r_c or
+u_c < alpha_c x F. The comparison is exact and uses shifts only: for k_c of 0
+or more it is u_c < F x 2^k_c, and for negative k_c it is u_c x 2^-k_c < F. A
+merged write must meet the same rule although it takes no
+entry. The register page gives the reset values and the refusal rules (the
+coherent reserve is at least 16 in the default build, and the reserves sum to
+at most 64). Class occupancy is readable per subchannel.
+
+Coherent credits bound the coherent class, so a coherent request always finds
+an entry: a credit returns to the home node only once the last resource of its
+request is freed.
+
+ROB limits and bank cap
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each AXI port p may hold at most ``rob_limit[p]`` ROB lines in each half of the
+ROB. In the default build 16 lines of each half are kept for coherent reads, so
+the limits sum to at most 48; in the min build to at most 64. An AXI request is
+not admitted while its bank already holds ``bank_queue_max`` (reset 16) AXI
+entries of the subchannel.
+
+Arbitration
+~~~~~~~~~~~
+
+The coherent queue goes first. The AXI heads (each port's read queue for the
+subchannel and, when its head maps there, its write queue) are arbitrated by
+weighted round robin across ports, and a port alternates between its read and
+write heads. A head that cannot be admitted (class, ROB limit, bank cap, no
+free entry) does not take the slot from one that can.
+
+Scheduling
+----------
+
+Each subchannel picks at most one entry per cycle and sends a picked entry's
+command to the back end. Picks pass three stages: qualify, tier and select.
+
+An entry is eligible when its predecessor on the same line has been picked, its
+non-modifiable order predecessor (if any) has been picked, its data is complete
+(writes), it is not pinned by a forwarded read, its bank is ready, and the mode
+allows it. A bank is ready when the back end's last event for it has counted
+down its busy cycles, its rank is not refresh-busy, and the subchannel has not
+picked the bank in the last ``bank_gap`` cycles.
+
+Tiers, highest first: urgent, coherent, row hit, rest. The pick is the oldest
+eligible entry (in admission order) of the highest non-empty tier. A forwarded
+read needs no bank, is in the row-hit tier and is allowed in either mode.
+
+Modes. In read mode reads are allowed, and writes too while no read is pending.
+In write mode writes are allowed, and reads too while no write is pending.
+Urgent and coherent entries are allowed in either mode. Write mode starts when
+pending writes plus reads blocked on a pending write reach ``write_high``, when
+no read is pending and a write is, or when a write has waited ``mode_timeout``
+cycles. It ends after at least ``min_batch`` write picks once pending writes
+fall to ``write_low``, when no write can be picked and a read is pending, or
+when a read has waited ``mode_timeout`` cycles. Writes that cannot be picked
+(data incomplete, blocked or pinned) do not keep the block in write mode.
+
+Urgency. When a pick goes to bank b, every older entry of bank b counts one
+bypass. At ``starve_threshold`` bypasses an entry turns urgent, and while an
+urgent entry of bank b could be picked, non-urgent row hits of bank b are not.
+Every entry also counts the cycles it waits while eligible, and turns urgent
+at ``wait_limit``, whatever banks the other picks use. QoS latency timers also
+make an entry urgent. A starvation-urgent write refuses new merges and
+forwards.
+
+The picked command is sent with ``urgent`` set when the pick came from the
+urgent tier, and ``last_to_bank`` set when no other entry of the subchannel
+waits for that bank.
+
+Back-end interface
+------------------
+
+One interface per subchannel.
+
+Commands. ``be_cmd_valid`` is high for one cycle per command, and the back end
+must take it. The block spends one credit per command and holds at most
+``be_credits`` (16) credits per subchannel; the back end returns one credit per
+``be_cmd_credit`` pulse when it has room again. A write carries its line data
+and byte mask (a byte with its mask bit low must not be written). A read carries
+its tag, the ROB line (bit 6 is the subchannel).
+
+Returns. The back end returns every read exactly once with ``be_ret_valid``,
+its tag, data and error flag, in any order, in any cycle, one per subchannel per
+cycle. The block always accepts it. Commands to one line must be performed in
+the order received: a read sees every write to its line received before it.
+
+Status. The back end reports a bank event whenever it changes a bank's state:
+the bank, whether a row is open and which, and the cycles until the bank can
+take another command. ``be_refresh_busy`` is high for a rank while it is in
+refresh; the block treats every bank of that rank as busy. Events steer the
+row-hit tier only; a wrong or late event can cost performance, never
+correctness.
+
+Coherent port
+-------------
+
+(Default build.) The home node sends ReadLine, WriteFull and WritePartial
+requests with an 8-bit tag that is unique among its outstanding requests. Each
+request needs a credit of the subchannel its line maps to. The block grants 16
+credits per subchannel after it opens, one pulse per cycle per subchannel. The
+block never refuses or retries a request that arrives with a credit; it is taken
+in its cycle. A request arriving without a credit for its subchannel is
+dropped and sets a protocol error bit.
+
+A write carries its data (WriteFull, all 64 bytes) or data and byte mask
+(WritePartial) and is acknowledged with WriteAck once admitted. A read is
+answered with ReadData and the line. Responses are sent in any order, by tag,
+one per cycle, read data ahead of acknowledgements. A request beyond the
+capacity is answered at once (ReadData with zero data and the error flag, or
+WriteAck with the error flag) without memory access.
+
+A credit returns to the home node when the last resource of its request is
+freed: for a write when it is dispatched or merged, for a read when its data is
+sent. While QUIESCE is set the block raises ``coh_quiesce_req``, keeps the
+credits that come back, and the home node stops sending and returns its unused
+credits on ``coh_credit_return``. When QUIESCE clears, the block grants them all
+again.
+
+Event ports
+-----------
+
+One admit event and one pick event per subchannel, each valid for one cycle.
+They are for the testbench and for performance counters.
+
+``admit_evt`` is valid in the cycle after admission. Its fields: the entry, the
+class, the source (0 to 2 for AXI ports, 3 for the coherent port), the line
+address, write, merged (no entry taken; ``target`` is the merge target),
+forwarded (``target`` is the write that serves the read), the ROB tag of a read,
+and the AXI ID or coherent tag.
+
+``pick_evt`` is valid in the cycle after the pick, the same cycle in which the
+command is on ``be_cmd``. Its fields: the entry, the tier it was picked from,
+forwarded, and the mode. A forwarded read's pick sends no command.
+
+Quiesce and IDLE
+----------------
+
+Firmware sets CTRL.QUIESCE, polls STATUS.IDLE, rewrites the protected registers
+and clears QUIESCE. IDLE is high when no AXI transaction or coherent request is
+outstanding, both pools, forward buffers and the ROB are empty, and the block
+holds all 32 coherent credits (always true in the min build). A write to a
+protected register outside QUIESCE with IDLE, or with an illegal value, is
+refused with PSLVERR, changes nothing and sets a sticky error bit.
+
+Performance targets
+-------------------
+
+The targets are the requirements' figures, measured against a back end that
+accepts one line per cycle. The README gives the measured figures and the make
+target of each.
+
+===============================================  ===============================
+Target                                           Figure
+===============================================  ===============================
+Idle latency, AR (or AW with data) to dispatch   at most 6 cycles
+Sustained dispatch, random reads, three ports    at least 0.97 picks per
+                                                 subchannel per cycle
+Coherent wait, admission to dispatch             at most 256 cycles
+Bandwidth shares, two ports weighted 3:1         75/25 within 3 points
+Row hits against greedy FR-FCFS                  at least 90%
+===============================================  ===============================

@@ -1,0 +1,34 @@
+// Reset synchronizer
+
+module lmf_rst_sync #(
+    parameter int unsigned Stages = 2
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
+);
+
+  logic [Stages-1:0] chain;
+
+  // Assert at once, release after the chain fills
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain <= '0;
+    end else begin
+      chain <= {chain[Stages-2:0], 1'b1};
+    end
+  end
+
+  assign rst_sync_n = chain[Stages-1];
+
+`ifndef SYNTHESIS
+  // Assertions
+  initial
+    assert (Stages >= 2)
+    else $error("lmf_rst_sync needs at least two stages");
+
+  release_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_sync_n) |-> $past(chain[0]));
+`endif
+
+endmodule

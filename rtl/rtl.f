@@ -1,0 +1,22 @@
+rtl/lmf_pkg.sv
+rtl/lmf_rst_sync.sv
+rtl/lmf_fifo.sv
+rtl/lmf_ram_1r1w.sv
+rtl/lmf_addr_map.sv
+rtl/lmf_axi_port.sv
+rtl/lmf_admit_class.sv
+rtl/lmf_admit_arb.sv
+rtl/lmf_admit.sv
+rtl/lmf_hazard.sv
+rtl/lmf_wbuf.sv
+rtl/lmf_bank_track.sv
+rtl/lmf_sched.sv
+rtl/lmf_subch.sv
+rtl/lmf_rob_fwd.sv
+rtl/lmf_rob_bank.sv
+rtl/lmf_rob_ring.sv
+rtl/lmf_rob_arb.sv
+rtl/lmf_rob.sv
+rtl/lmf_csr.sv
+rtl/lmf_top.sv
+rtl/lmf_top_min.sv
