@@ -1,0 +1,348 @@
+// Admission
+
+module lmf_admit
+  import lmf_pkg::*;
+#(
+    parameter lmf_cfg_t Cfg = LmfCfgDefault,
+    parameter int unsigned Subch = 0,
+    parameter type line_req_t = lmf_pkg::line_req_t,
+    parameter type alloc_t = lmf_pkg::alloc_t,
+    parameter type lookup_t = lmf_pkg::lookup_t,
+    parameter type lookup_result_t = lmf_pkg::lookup_result_t,
+    parameter type pick_t = lmf_pkg::pick_t
+) (
+    input logic clk,
+    // The assertions use the asynchronous reset as their disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // The bank queue cap is applied in bank tracking.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input admit_regs_t                   admit_regs,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic        [NumAxiPorts-1:0] port_eligible,
+
+    // Queue heads
+    input  logic      [NumAxiPorts-1:0] rd_req_valid,
+    input  line_req_t [NumAxiPorts-1:0] rd_req,
+    output logic      [NumAxiPorts-1:0] rd_req_pop,
+    input  logic      [NumAxiPorts-1:0] wr_req_valid,
+    input  line_req_t [NumAxiPorts-1:0] wr_req,
+    output logic      [NumAxiPorts-1:0] wr_req_pop,
+    input  logic                        coh_req_valid,
+    input  line_req_t                   coh_req,
+    output logic                        coh_req_pop,
+
+    // Hazard lookup in the admission cycle
+    output lookup_t        lookup,
+    input  lookup_result_t lookup_result,
+
+    // Per-bank AXI cap
+    input logic [NumBanks-1:0] bank_axi_full,
+
+    // Frees
+    // Only the entry of a pick is needed to free it.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pick_t           pick_now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [1:0] rob_free_valid,
+    input rob_line_t [1:0] rob_free_line,
+
+    // Result and status
+    output alloc_t                       alloc,
+    output logic   [NumClasses-1:0][6:0] class_occupancy,
+    output logic                         pool_empty
+);
+
+  localparam int unsigned CountWidth = 7;
+
+  // Pool and ROB state
+  logic      [ PoolEntries-1:0]                 entry_free;
+  class_e                                       entry_class        [ PoolEntries];
+  logic      [  NumClasses-1:0][CountWidth-1:0] occupancy;
+  logic      [RobBankLines-1:0]                 rob_line_free;
+  source_t                                      rob_line_owner     [RobBankLines];
+  logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_count;
+
+  // Admission cycle
+  logic      [  NumClasses-1:0]                 class_allowed;
+  entry_t                                       free_entry;
+  rob_line_t                                    free_rob_line;
+  logic                                         entry_available;
+  logic                                         rob_line_available;
+  logic      [ NumAxiPorts-1:0]                 read_ready;
+  logic      [ NumAxiPorts-1:0]                 write_ready;
+  logic                                         coh_ready;
+  logic      [ NumAxiPorts-1:0]                 grant_read;
+  logic      [ NumAxiPorts-1:0]                 grant_write;
+  logic                                         commit;
+  line_req_t                                    winner_req;
+  source_t                                      winner_owner;
+  logic                                         merged;
+  logic                                         forwarded;
+  logic                                         take_entry;
+  logic                                         take_rob_line;
+
+  // Class allowance from the occupancy registers
+  lmf_admit_class u_class (
+      .reserve  (admit_regs.reserve),
+      .alpha_exp(admit_regs.alpha_exp),
+      .occupancy(occupancy),
+      .allowed  (class_allowed)
+  );
+
+  // Pick the lowest free entry and ROB line
+  always_comb begin
+    free_entry = '0;
+    for (int entry = PoolEntries - 1; entry >= 0; entry--) begin
+      if (entry_free[entry]) free_entry = entry_t'(entry);
+    end
+  end
+
+  always_comb begin
+    free_rob_line = '0;
+    for (int line = RobBankLines - 1; line >= 0; line--) begin
+      if (rob_line_free[line]) free_rob_line = rob_line_t'(line);
+    end
+  end
+
+  assign entry_available    = |entry_free;
+  assign rob_line_available = |rob_line_free;
+
+  // Qualify every head
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      read_ready[port] = rd_req_valid[port] && port_eligible[port] && entry_available &&
+          class_allowed[rd_req[port].cls] && rob_line_available &&
+          (rob_port_count[port] < admit_regs.rob_limit[port]) &&
+          !bank_axi_full[bank_of(rd_req[port].dram)];
+      write_ready[port] = wr_req_valid[port] && port_eligible[port] && entry_available &&
+          class_allowed[wr_req[port].cls] && !bank_axi_full[bank_of(wr_req[port].dram)];
+    end
+  end
+
+  assign coh_ready = Cfg.coh_en && coh_req_valid && entry_available &&
+      class_allowed[coh_req.cls] && (coh_req.write || rob_line_available);
+
+  // Arbitrate the AXI heads
+  lmf_admit_arb u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .weight     (admit_regs.weight),
+      .read_ready (read_ready),
+      .write_ready(write_ready),
+      .grant_read (grant_read),
+      .grant_write(grant_write),
+      .advance    (!coh_ready)
+  );
+
+  // Select the winner, coherent first
+  always_comb begin
+    winner_req   = coh_req;
+    winner_owner = SourceCoh;
+    if (!coh_ready) begin
+      for (int port = 0; port < NumAxiPorts; port++) begin
+        if (grant_read[port]) begin
+          winner_req   = rd_req[port];
+          winner_owner = source_t'(port);
+        end
+        if (grant_write[port]) begin
+          winner_req   = wr_req[port];
+          winner_owner = source_t'(port);
+        end
+      end
+    end
+  end
+
+  assign commit      = coh_ready || (grant_read != '0) || (grant_write != '0);
+  assign coh_req_pop = coh_ready;
+  assign rd_req_pop  = coh_ready ? '0 : grant_read;
+  assign wr_req_pop  = coh_ready ? '0 : grant_write;
+
+  // Look up the hazard unit
+  always_comb begin
+    lookup        = '0;
+    lookup.valid  = commit;
+    lookup.line   = winner_req.line;
+    lookup.write  = winner_req.write;
+    lookup.source = winner_req.source;
+    lookup.id     = winner_req.id;
+    lookup.nonmod = winner_req.nonmod;
+    lookup.entry  = free_entry;
+  end
+
+  assign merged        = commit && winner_req.write && lookup_result.merge;
+  assign forwarded     = commit && !winner_req.write && Cfg.fwd_en && lookup_result.forward;
+  assign take_entry    = commit && !merged;
+  assign take_rob_line = commit && !winner_req.write;
+
+  // Update the pool free list and class counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_free <= '1;
+      occupancy  <= '0;
+    end else begin
+      for (int entry = 0; entry < PoolEntries; entry++) begin
+        if (take_entry && (free_entry == entry_t'(entry))) begin
+          entry_free[entry] <= 1'b0;
+        end else if (pick_now.valid && (pick_now.entry == entry_t'(entry))) begin
+          entry_free[entry] <= 1'b1;
+        end
+      end
+      for (int cls = 0; cls < NumClasses; cls++) begin
+        logic increment;
+        logic decrement;
+        increment = take_entry && (winner_req.cls == class_e'(cls));
+        decrement = pick_now.valid && (entry_class[pick_now.entry] == class_e'(cls));
+        if (increment && !decrement) begin
+          occupancy[cls] <= occupancy[cls] + CountWidth'(1);
+        end else if (decrement && !increment) begin
+          occupancy[cls] <= occupancy[cls] - CountWidth'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_entry) entry_class[free_entry] <= winner_req.cls;
+  end
+
+  // Update the ROB line free list and port counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_line_free  <= '1;
+      rob_port_count <= '0;
+    end else begin
+      for (int line = 0; line < RobBankLines; line++) begin
+        if (take_rob_line && (free_rob_line == rob_line_t'(line))) begin
+          rob_line_free[line] <= 1'b0;
+        end else if ((rob_free_valid[0] && (rob_free_line[0] == rob_line_t'(line))) ||
+                     (rob_free_valid[1] && (rob_free_line[1] == rob_line_t'(line)))) begin
+          rob_line_free[line] <= 1'b1;
+        end
+      end
+      for (int port = 0; port < NumAxiPorts; port++) begin
+        logic [1:0] released;
+        logic taken;
+        released = 2'd0;
+        for (int slot = 0; slot < 2; slot++) begin
+          if (rob_free_valid[slot] && (rob_line_owner[rob_free_line[slot]] == source_t'(port))) begin
+            released = released + 2'd1;
+          end
+        end
+        taken = take_rob_line && (winner_owner == source_t'(port));
+        rob_port_count[port] <= rob_port_count[port] + CountWidth'(taken) - CountWidth'(released);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_rob_line) rob_line_owner[free_rob_line] <= winner_owner;
+  end
+
+  // Register the admission
+  // A merged write names its target in both entry and target, because it owns no entry
+  // and its beats go to the target's line.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc <= '0;
+    end else begin
+      alloc.valid     <= commit;
+      alloc.entry     <= merged ? lookup_result.target : free_entry;
+      alloc.req       <= winner_req;
+      alloc.rob_line  <= take_rob_line ? free_rob_line : '0;
+      alloc.merged    <= merged;
+      alloc.forwarded <= forwarded;
+      alloc.target    <= (merged || forwarded) ? lookup_result.target : '0;
+    end
+  end
+
+  // Status
+  assign class_occupancy = occupancy;
+  assign pool_empty      = &entry_free;
+
+  // Assertions
+`ifndef SYNTHESIS
+  int occupancy_total;
+  int entries_in_use;
+  int rob_port_total;
+  int rob_lines_in_use;
+  logic [2*NumAxiPorts:0] pops;
+
+  assign pops = {coh_req_pop, rd_req_pop, wr_req_pop};
+
+  always_comb begin
+    occupancy_total = 0;
+    rob_port_total  = 0;
+    for (int cls = 0; cls < NumClasses; cls++) occupancy_total += int'(occupancy[cls]);
+    for (int port = 0; port < NumAxiPorts; port++) rob_port_total += int'(rob_port_count[port]);
+    entries_in_use   = PoolEntries - $countones(entry_free);
+    rob_lines_in_use = RobBankLines - $countones(rob_line_free);
+  end
+
+  a_one_admission :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pops))
+  else $error("subchannel %0d admitted more than one request", Subch);
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((rd_req_pop & ~rd_req_valid) == '0) && ((wr_req_pop & ~wr_req_valid) == '0) &&
+    (!coh_req_pop || coh_req_valid))
+  else $error("subchannel %0d popped an empty queue", Subch);
+
+  a_queue_direction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit |-> (winner_req.write == ((wr_req_pop != '0) || (coh_req_pop && coh_req.write))))
+  else $error("subchannel %0d head in the wrong queue for its direction", Subch);
+
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) take_entry |-> entry_free[free_entry])
+  else $error("subchannel %0d allocated entry %0d that is not free", Subch, free_entry);
+
+  a_free_busy_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_now.valid |-> !entry_free[pick_now.entry])
+  else $error("subchannel %0d freed entry %0d that is already free", Subch, pick_now.entry);
+
+  a_merge_target :
+  assert property (@(posedge clk) disable iff (!rst_n) merged |-> !entry_free[lookup_result.target])
+  else $error("subchannel %0d merged into free entry %0d", Subch, lookup_result.target);
+
+  a_merge_or_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit |-> !(lookup_result.merge && lookup_result.forward))
+  else $error("subchannel %0d lookup both merges and forwards", Subch);
+
+  a_occupancy_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_total <= PoolEntries)
+  else $error("subchannel %0d class occupancy %0d above the pool", Subch, occupancy_total);
+
+  a_occupancy_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_total == entries_in_use)
+  else $error("subchannel %0d class counts disagree with the free list", Subch);
+
+  a_rob_free_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!rob_free_valid[0] || !rob_line_free[rob_free_line[0]]) &&
+    (!rob_free_valid[1] || !rob_line_free[rob_free_line[1]]))
+  else $error("subchannel %0d freed a ROB line that is already free", Subch);
+
+  a_rob_free_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rob_free_valid == 2'b11) |-> (rob_free_line[0] != rob_free_line[1]))
+  else $error("subchannel %0d freed one ROB line twice in a cycle", Subch);
+
+  for (genvar port = 0; port < NumAxiPorts; port++) begin : g_port_assert
+    a_rob_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rob_port_count[port] <= admit_regs.rob_limit[port])
+    else $error("subchannel %0d port %0d is above its ROB limit", Subch, port);
+  end
+
+  a_rob_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_port_total <= rob_lines_in_use)
+  else $error("subchannel %0d port ROB counts exceed the lines in use", Subch);
+`endif
+
+endmodule
