@@ -1,0 +1,1 @@
+dv/unit/rob/lmf_rob_tb.sv

@@ -1,0 +1,1 @@
+dv/unit/wbuf/lmf_wbuf_tb.sv

@@ -1,0 +1,336 @@
+// Write buffer unit testbench
+
+module lmf_wbuf_tb #(
+    parameter bit MinBuild = 1'b0
+);
+  import lmf_pkg::*;
+
+  localparam lmf_cfg_t Cfg = MinBuild ? LmfCfgMin : LmfCfgDefault;
+  localparam int unsigned NumCycles = 20000;
+  localparam int unsigned ResetCycle = NumCycles / 2;
+  localparam int unsigned CohWriter = NumSources - 1;
+  localparam int unsigned MaxSkips = NumAxiPorts - 1;
+  localparam int unsigned MinBypassHits = 200;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic       [ NumSources-1:0] wr_valid;
+  wbuf_wr_t   [ NumSources-1:0] wr;
+  logic       [ NumSources-1:0] wr_ready;
+  alloc_t                       alloc;
+  logic                         rd_valid;
+  entry_t                       rd_entry;
+  line_data_t                   rd_data;
+  line_mask_t                   rd_mask;
+  logic       [PoolEntries-1:0] data_complete;
+  logic       [PoolEntries-1:0] complete_now;
+  logic       [PoolEntries-1:0] all_bytes;
+
+  lmf_wbuf #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_valid     (wr_valid),
+      .wr           (wr),
+      .wr_ready     (wr_ready),
+      .alloc        (alloc),
+      .rd_valid     (rd_valid),
+      .rd_entry     (rd_entry),
+      .rd_data      (rd_data),
+      .rd_mask      (rd_mask),
+      .data_complete(data_complete),
+      .complete_now (complete_now),
+      .all_bytes    (all_bytes)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Reference state
+  logic        [           7:0] model_data      [PoolEntries] [StrbWidth];
+  line_mask_t                   model_enable    [PoolEntries];
+  logic                         model_complete  [PoolEntries];
+  logic                         model_allocated [PoolEntries];
+  int unsigned                  skips           [NumAxiPorts];
+
+  // Read expected in the next cycle
+  logic                         expect_read;
+  line_mask_t                   expect_mask;
+  logic        [           7:0] expect_data     [  StrbWidth];
+
+  logic        [NumSources-1:0] accepted;
+  int unsigned                  errors;
+  int unsigned                  beats_written;
+  int unsigned                  bypass_hits;
+  int unsigned                  reads_checked;
+  int unsigned                  lines_completed;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) begin
+      $error("lmf_wbuf_tb: %s at %0t", what, $time);
+    end
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t value;
+    for (int word = 0; word < DataWidth / 32; word++) begin
+      value[word*32+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
+  function automatic line_mask_t random_strobe();
+    line_mask_t value;
+    case ($urandom_range(
+        3
+    ))
+      0: value = '1;
+      1: value = {$urandom(), $urandom()};
+      2: value = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+      default: value = line_mask_t'(1) << $urandom_range(StrbWidth - 1);
+    endcase
+    return value;
+  endfunction
+
+  function automatic entry_t random_allocated_entry();
+    entry_t entry;
+    entry = entry_t'($urandom_range(PoolEntries - 1));
+    for (int tries = 0; tries < PoolEntries && !model_allocated[entry]; tries++) begin
+      entry = entry + 1'b1;
+    end
+    return entry;
+  endfunction
+
+  function automatic void clear_model();
+    for (int entry = 0; entry < PoolEntries; entry++) begin
+      model_enable[entry]    = '0;
+      model_complete[entry]  = 1'b0;
+      model_allocated[entry] = 1'b0;
+    end
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      skips[port] = 0;
+    end
+    expect_read = 1'b0;
+  endfunction
+
+  // Compare registered outputs with the reference
+  task automatic check_state();
+    for (int entry = 0; entry < PoolEntries; entry++) begin
+      if (data_complete[entry] !== model_complete[entry]) begin
+        fail($sformatf("data_complete[%0d] is %b", entry, data_complete[entry]));
+      end
+      if (all_bytes[entry] !== (&model_enable[entry])) begin
+        fail($sformatf("all_bytes[%0d] is %b", entry, all_bytes[entry]));
+      end
+    end
+    if (expect_read) begin
+      reads_checked++;
+      if (rd_mask !== expect_mask) begin
+        fail($sformatf("rd_mask %h, expected %h", rd_mask, expect_mask));
+      end
+      for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+        if (expect_mask[byte_index] && rd_data[byte_index*8+:8] !== expect_data[byte_index]) begin
+          fail($sformatf(
+               "rd_data byte %0d is %h, expected %h",
+               byte_index,
+               rd_data[byte_index*8+:8],
+               expect_data[byte_index]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Offer new beats, an allocation and a read
+  task automatic drive_inputs();
+    for (int writer = 0; writer < NumSources; writer++) begin
+      int unsigned percent;
+      percent = (writer == CohWriter) ? (Cfg.coh_en ? 25 : 0) : 60;
+      if (!wr_valid[writer] && $urandom_range(99) < percent) begin
+        wr_valid[writer] = 1'b1;
+        wr[writer].entry = random_allocated_entry();
+        wr[writer].data  = random_line();
+        wr[writer].strb  = random_strobe();
+        wr[writer].last  = $urandom_range(99) < 35;
+      end
+    end
+
+    alloc = '0;
+    if ($urandom_range(99) < 15) begin
+      alloc.valid     = 1'b1;
+      alloc.entry     = entry_t'($urandom_range(PoolEntries - 1));
+      alloc.req.write = $urandom_range(99) < 80;
+      alloc.merged    = alloc.req.write && $urandom_range(99) < 25;
+      alloc.target    = random_allocated_entry();
+    end
+
+    rd_valid = $urandom_range(99) < 70;
+    rd_entry = random_allocated_entry();
+    if ($urandom_range(99) < 60) begin
+      int unsigned writer;
+      writer = $urandom_range(NumSources - 1);
+      if (wr_valid[writer]) begin
+        rd_entry = wr[writer].entry;
+      end
+    end
+  endtask
+
+  // Check the arbitration and apply the coming edge to the reference
+  task automatic check_and_apply();
+    int unsigned                   grants;
+    int                            granted;
+    logic        [PoolEntries-1:0] complete_expected;
+
+    grants  = 0;
+    granted = -1;
+    for (int writer = 0; writer < NumSources; writer++) begin
+      if (wr_ready[writer] === 1'b1) begin
+        grants++;
+        granted = writer;
+        if (!wr_valid[writer]) begin
+          fail($sformatf("wr_ready[%0d] without wr_valid", writer));
+        end
+      end
+    end
+    accepted = wr_ready;
+    if (grants > 1) begin
+      fail("more than one writer granted");
+    end
+    if (|wr_valid && grants == 0) begin
+      fail("no writer granted");
+    end
+    if (Cfg.coh_en && wr_valid[CohWriter] && granted != int'(CohWriter)) begin
+      fail("coherent writer not granted first");
+    end
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      if (wr_valid[port] && granted != port && granted != int'(CohWriter)) begin
+        skips[port]++;
+        if (skips[port] > MaxSkips) begin
+          fail($sformatf("AXI writer %0d passed over %0d times", port, skips[port]));
+        end
+      end else if (granted == port) begin
+        skips[port] = 0;
+      end
+    end
+
+    complete_expected = '0;
+    if (granted >= 0 && wr[granted].last) begin
+      complete_expected[wr[granted].entry] = 1'b1;
+    end
+    if (complete_now !== complete_expected) begin
+      fail($sformatf("complete_now %h, expected %h", complete_now, complete_expected));
+    end
+
+    // Clear a new write line, then add the beat
+    if (alloc.valid && alloc.req.write && !alloc.merged) begin
+      model_enable[alloc.entry]    = '0;
+      model_complete[alloc.entry]  = 1'b0;
+      model_allocated[alloc.entry] = 1'b1;
+    end
+    if (granted >= 0) begin
+      beats_written++;
+      for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+        if (wr[granted].strb[byte_index]) begin
+          model_data[wr[granted].entry][byte_index] = wr[granted].data[byte_index*8+:8];
+        end
+      end
+      model_enable[wr[granted].entry] = model_enable[wr[granted].entry] | wr[granted].strb;
+      if (wr[granted].last) begin
+        model_complete[wr[granted].entry] = 1'b1;
+        lines_completed++;
+      end
+      if (rd_valid && rd_entry == wr[granted].entry && wr[granted].strb != '0) begin
+        bypass_hits++;
+      end
+    end
+
+    expect_read = rd_valid;
+    if (rd_valid) begin
+      expect_mask = model_enable[rd_entry];
+      for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+        expect_data[byte_index] = model_data[rd_entry][byte_index];
+      end
+    end
+  endtask
+
+  initial begin
+    errors          = 0;
+    beats_written   = 0;
+    bypass_hits     = 0;
+    reads_checked   = 0;
+    lines_completed = 0;
+    wr_valid        = '0;
+    wr              = '0;
+    alloc           = '0;
+    rd_valid        = 1'b0;
+    rd_entry        = '0;
+    clear_model();
+
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Allocate every line once so that writers have targets
+    for (int entry = 0; entry < PoolEntries; entry++) begin
+      alloc           = '0;
+      alloc.valid     = 1'b1;
+      alloc.entry     = entry_t'(entry);
+      alloc.req.write = 1'b1;
+      #1;
+      check_and_apply();
+      @(negedge clk);
+    end
+    alloc = '0;
+
+    for (int cycle = 0; cycle < NumCycles; cycle++) begin
+      if (cycle == ResetCycle) begin
+        $display("lmf_wbuf_tb: reset in mid-traffic at cycle %0d", cycle);
+        rst_n    = 1'b0;
+        wr_valid = '0;
+        alloc    = '0;
+        rd_valid = 1'b0;
+        clear_model();
+        @(negedge clk);
+        rst_n = 1'b1;
+        for (int entry = 0; entry < PoolEntries; entry++) begin
+          alloc           = '0;
+          alloc.valid     = 1'b1;
+          alloc.entry     = entry_t'(entry);
+          alloc.req.write = 1'b1;
+          #1;
+          check_and_apply();
+          @(negedge clk);
+        end
+        alloc = '0;
+      end
+
+      check_state();
+      drive_inputs();
+      #1;
+      check_and_apply();
+      @(negedge clk);
+      wr_valid = wr_valid & ~accepted;
+
+      if (cycle % 5000 == 4999) begin
+        $display("lmf_wbuf_tb: cycle %0d, %0d beats, %0d reads checked, %0d bypass hits",
+                 cycle + 1, beats_written, reads_checked, bypass_hits);
+      end
+    end
+    check_state();
+
+    if (bypass_hits < MinBypassHits) begin
+      fail($sformatf("only %0d same-cycle read and write hits", bypass_hits));
+    end
+    $display("lmf_wbuf_tb: %0d beats, %0d lines completed, %0d reads, %0d bypass hits",
+             beats_written, lines_completed, reads_checked, bypass_hits);
+    if (errors == 0) begin
+      $display("lmf_wbuf_tb: PASS");
+    end else begin
+      $error("lmf_wbuf_tb: FAIL with %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,410 @@
+// Read reorder buffer
+
+module lmf_rob
+  import lmf_pkg::*;
+#(
+    parameter lmf_cfg_t Cfg = LmfCfgDefault,
+    parameter type alloc_t = lmf_pkg::alloc_t,
+    parameter type be_ret_t = lmf_pkg::be_ret_t,
+    parameter type ring_slot_t = lmf_pkg::ring_slot_t,
+    parameter type rob_line_out_t = lmf_pkg::rob_line_out_t
+) (
+    input logic clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions use the reset as their disable term.
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Read order rings, one per AXI port
+    input  logic       [NumAxiPorts-1:0] ring_push,
+    input  ring_slot_t [NumAxiPorts-1:0] ring_slot,
+    output slot_t      [NumAxiPorts-1:0] ring_next_slot,
+    output logic       [NumAxiPorts-1:0] ring_full,
+
+    // Admissions of both subchannels
+    input alloc_t [NumSubch-1:0] alloc,
+
+    // Back-end read returns
+    input logic    [NumSubch-1:0] be_ret_valid,
+    input be_ret_t [NumSubch-1:0] be_ret,
+
+    // Forwarded lines
+    input  logic       [NumSubch-1:0] fwd_valid,
+    input  rob_line_t  [NumSubch-1:0] fwd_line,
+    input  line_data_t [NumSubch-1:0] fwd_data,
+    output logic       [NumSubch-1:0] fwd_credit_return,
+
+    // Release to the AXI ports
+    output logic          [NumAxiPorts-1:0] rline_valid,
+    output rob_line_out_t [NumAxiPorts-1:0] rline,
+    input  logic          [NumAxiPorts-1:0] rline_credit,
+
+    // Release to the coherent port, by tag
+    output logic                         coh_line_valid,
+    output logic       [CohTagWidth-1:0] coh_line_tag,
+    output line_data_t                   coh_line_data,
+    output logic                         coh_line_error,
+
+    // Freed lines, up to two per bank per cycle
+    output logic      [NumSubch-1:0][1:0] free_valid,
+    output rob_line_t [NumSubch-1:0][1:0] free_line,
+
+    // Status
+    output logic empty,
+    output logic error_valid
+);
+
+  localparam int unsigned NumCopies = 2;
+  localparam int unsigned SubchIndex = RobTagWidth - 1;
+
+  typedef logic [PortWidth-1:0] port_index_t;
+
+  // Line table
+  logic          [   NumSubch-1:0][  RobBankLines-1:0] line_busy;
+  logic          [   NumSubch-1:0][  RobBankLines-1:0] line_present;
+  logic          [   NumSubch-1:0][  RobBankLines-1:0] line_coh;
+  logic          [   NumSubch-1:0][  RobBankLines-1:0] line_error;
+  port_index_t                                         owner_port        [NumSubch][RobBankLines];
+  slot_t                                               owner_slot        [NumSubch][RobBankLines];
+  logic          [CohTagWidth-1:0]                     owner_tag         [NumSubch][RobBankLines];
+
+  // Admission binds
+  logic          [   NumSubch-1:0]                     bind_axi;
+  logic          [   NumSubch-1:0]                     bind_coh;
+  rob_tag_t      [   NumSubch-1:0]                     bind_tag;
+
+  // Bank writes
+  logic          [   NumSubch-1:0]                     write_valid;
+  logic          [   NumSubch-1:0]                     write_from_return;
+  rob_line_t     [   NumSubch-1:0]                     write_line;
+  logic          [   NumSubch-1:0]                     write_error;
+  logic          [   NumSubch-1:0]                     write_coh;
+  port_index_t   [   NumSubch-1:0]                     write_port;
+  slot_t         [   NumSubch-1:0]                     write_slot;
+  logic          [   NumSubch-1:0]                     fwd_empty;
+  logic          [   NumSubch-1:0]                     return_error;
+
+  // Ring fills and releases
+  logic          [NumAxiPorts-1:0][      NumSubch-1:0] ring_bind_valid;
+  logic          [NumAxiPorts-1:0][      NumSubch-1:0] ring_fill_valid;
+  logic          [NumAxiPorts-1:0]                     ring_empty;
+  logic          [NumAxiPorts-1:0]                     release_request;
+  logic          [NumAxiPorts-1:0]                     release_no_line;
+  rob_tag_t      [NumAxiPorts-1:0]                     release_line;
+  logic          [NumAxiPorts-1:0][    AxiIdWidth-1:0] release_id;
+  logic          [NumAxiPorts-1:0][BeatCountWidth-1:0] release_beats;
+  logic          [NumAxiPorts-1:0]                     release_last;
+  logic          [NumAxiPorts-1:0][               1:0] release_resp;
+  logic          [NumAxiPorts-1:0]                     release_bank;
+  logic          [NumAxiPorts-1:0]                     release_grant;
+  logic          [NumAxiPorts-1:0]                     release_copy;
+
+  // Coherent release
+  logic          [   NumSubch-1:0][  RobBankLines-1:0] coh_ready;
+  logic          [   NumSubch-1:0]                     coh_ready_any;
+  rob_line_t     [   NumSubch-1:0]                     coh_first;
+  logic                                                coh_prefer_bank1;
+  logic                                                coh_request;
+  logic                                                coh_bank;
+  logic                                                coh_grant;
+
+  // Bank reads
+  logic          [   NumSubch-1:0][     NumCopies-1:0] read_valid;
+  rob_line_t     [   NumSubch-1:0][     NumCopies-1:0] read_line;
+  line_data_t    [   NumSubch-1:0][     NumCopies-1:0] read_data;
+
+  // Output registers
+  logic          [NumAxiPorts-1:0]                     out_valid;
+  logic          [NumAxiPorts-1:0]                     out_no_line;
+  logic          [NumAxiPorts-1:0]                     out_bank;
+  logic          [NumAxiPorts-1:0]                     out_copy;
+  rob_line_out_t [NumAxiPorts-1:0]                     out_meta;
+  logic                                                coh_out_valid;
+  logic                                                coh_out_bank;
+  logic          [CohTagWidth-1:0]                     coh_out_tag;
+  logic                                                coh_out_error;
+  logic          [   NumSubch-1:0][     NumCopies-1:0] free_pending;
+  rob_line_t     [   NumSubch-1:0][     NumCopies-1:0] free_pending_line;
+
+  always_comb begin
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      return_error[subch] = be_ret[subch].error;
+    end
+  end
+
+  // Decode admissions into binds
+  always_comb begin
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      logic read_alloc;
+      read_alloc = alloc[subch].valid && !alloc[subch].merged && !alloc[subch].req.write;
+      bind_axi[subch] = read_alloc && alloc[subch].req.source < source_t'(NumAxiPorts);
+      bind_coh[subch] = Cfg.coh_en && read_alloc && alloc[subch].req.source == SourceCoh;
+      bind_tag[subch] = {subch[0], alloc[subch].rob_line};
+      for (int port = 0; port < NumAxiPorts; port++) begin
+        ring_bind_valid[port][subch] =
+            bind_axi[subch] && alloc[subch].req.source == source_t'(port);
+      end
+    end
+  end
+
+  // Data banks
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_bank
+    lmf_rob_bank #(
+        .Cfg(Cfg)
+    ) u_bank (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .ret_valid        (be_ret_valid[subch]),
+        .ret_line         (be_ret[subch].tag[RobLineWidth-1:0]),
+        .ret_data         (be_ret[subch].data),
+        .fwd_valid        (fwd_valid[subch]),
+        .fwd_line         (fwd_line[subch]),
+        .fwd_data         (fwd_data[subch]),
+        .fwd_credit_return(fwd_credit_return[subch]),
+        .fwd_empty        (fwd_empty[subch]),
+        .write_valid      (write_valid[subch]),
+        .write_from_return(write_from_return[subch]),
+        .write_line       (write_line[subch]),
+        .read_valid       (read_valid[subch]),
+        .read_line        (read_line[subch]),
+        .read_data        (read_data[subch])
+    );
+
+    // Look up the owner of the written line
+    assign write_error[subch] = write_from_return[subch] && be_ret[subch].error;
+    assign write_coh[subch]   = line_coh[subch][write_line[subch]];
+    assign write_port[subch]  = owner_port[subch][write_line[subch]];
+    assign write_slot[subch]  = owner_slot[subch][write_line[subch]];
+
+    for (genvar port = 0; port < NumAxiPorts; port++) begin : g_fill
+      assign ring_fill_valid[port][subch] = write_valid[subch] && !write_coh[subch] &&
+          write_port[subch] == port_index_t'(port);
+    end
+  end
+
+  // Order rings
+  for (genvar port = 0; port < NumAxiPorts; port++) begin : g_ring
+    slot_t [NumSubch-1:0] bind_slot;
+    slot_t [NumSubch-1:0] fill_slot;
+
+    for (genvar subch = 0; subch < NumSubch; subch++) begin : g_subch
+      assign bind_slot[subch] = alloc[subch].req.slot;
+      assign fill_slot[subch] = write_slot[subch];
+    end
+
+    lmf_rob_ring #(
+        .Cfg        (Cfg),
+        .ring_slot_t(ring_slot_t)
+    ) u_ring (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .push           (ring_push[port]),
+        .push_slot      (ring_slot[port]),
+        .next_slot      (ring_next_slot[port]),
+        .full           (ring_full[port]),
+        .bind_valid     (ring_bind_valid[port]),
+        .bind_slot      (bind_slot),
+        .bind_line      (bind_tag),
+        .fill_valid     (ring_fill_valid[port]),
+        .fill_slot      (fill_slot),
+        .fill_error     (write_error),
+        .release_request(release_request[port]),
+        .release_no_line(release_no_line[port]),
+        .release_line   (release_line[port]),
+        .release_id     (release_id[port]),
+        .release_beats  (release_beats[port]),
+        .release_last   (release_last[port]),
+        .release_resp   (release_resp[port]),
+        .release_grant  (release_grant[port]),
+        .credit_return  (rline_credit[port]),
+        .empty          (ring_empty[port])
+    );
+
+    assign release_bank[port] = release_line[port][SubchIndex];
+  end
+
+  // Pick a coherent line that has its data
+  always_comb begin
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      coh_ready[subch]     = line_busy[subch] & line_present[subch] & line_coh[subch];
+      coh_ready_any[subch] = |coh_ready[subch];
+      coh_first[subch]     = '0;
+      for (int line = RobBankLines - 1; line >= 0; line--) begin
+        if (coh_ready[subch][line]) begin
+          coh_first[subch] = rob_line_t'(line);
+        end
+      end
+    end
+  end
+
+  assign coh_request = |coh_ready_any;
+  assign coh_bank    = coh_ready_any[1] && (coh_prefer_bank1 || !coh_ready_any[0]);
+
+  // Share the four read ports
+  lmf_rob_arb u_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .coh_request (coh_request),
+      .coh_bank    (coh_bank),
+      .coh_grant   (coh_grant),
+      .port_request(release_request),
+      .port_bank   (release_bank),
+      .port_no_line(release_no_line),
+      .port_grant  (release_grant),
+      .port_copy   (release_copy)
+  );
+
+  always_comb begin
+    read_valid = '0;
+    read_line  = '0;
+    if (coh_grant) begin
+      read_valid[coh_bank][0] = 1'b1;
+      read_line[coh_bank][0]  = coh_first[coh_bank];
+    end
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      if (release_grant[port] && !release_no_line[port]) begin
+        read_valid[release_bank[port]][release_copy[port]] = 1'b1;
+        read_line[release_bank[port]][release_copy[port]]  = release_line[port][RobLineWidth-1:0];
+      end
+    end
+  end
+
+  // Track line state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_busy        <= '0;
+      line_present     <= '0;
+      line_coh         <= '0;
+      line_error       <= '0;
+      coh_prefer_bank1 <= 1'b0;
+    end else begin
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        for (int copy = 0; copy < NumCopies; copy++) begin
+          if (read_valid[subch][copy]) begin
+            line_busy[subch][read_line[subch][copy]]    <= 1'b0;
+            line_present[subch][read_line[subch][copy]] <= 1'b0;
+          end
+        end
+        if (write_valid[subch]) begin
+          line_present[subch][write_line[subch]] <= 1'b1;
+          line_error[subch][write_line[subch]]   <= write_error[subch];
+        end
+        if (bind_axi[subch] || bind_coh[subch]) begin
+          line_busy[subch][alloc[subch].rob_line]    <= 1'b1;
+          line_present[subch][alloc[subch].rob_line] <= 1'b0;
+          line_coh[subch][alloc[subch].rob_line]     <= bind_coh[subch];
+        end
+      end
+      if (coh_grant) begin
+        coh_prefer_bank1 <= !coh_bank;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      if (bind_axi[subch] || bind_coh[subch]) begin
+        owner_port[subch][alloc[subch].rob_line] <= port_index_t'(alloc[subch].req.source);
+        owner_slot[subch][alloc[subch].rob_line] <= alloc[subch].req.slot;
+        owner_tag[subch][alloc[subch].rob_line]  <= alloc[subch].req.id;
+      end
+    end
+  end
+
+  // Register what the read ports hand out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid     <= '0;
+      coh_out_valid <= 1'b0;
+      free_pending  <= '0;
+      error_valid   <= 1'b0;
+    end else begin
+      out_valid     <= release_grant;
+      coh_out_valid <= coh_grant;
+      free_pending  <= read_valid;
+      error_valid   <= |(be_ret_valid & return_error);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      out_no_line[port]    <= release_no_line[port];
+      out_bank[port]       <= release_bank[port];
+      out_copy[port]       <= release_copy[port];
+      out_meta[port].id    <= release_id[port];
+      out_meta[port].beats <= release_beats[port];
+      out_meta[port].last  <= release_last[port];
+      out_meta[port].resp  <= release_resp[port];
+      out_meta[port].data  <= '0;
+    end
+    coh_out_bank      <= coh_bank;
+    coh_out_tag       <= owner_tag[coh_bank][coh_first[coh_bank]];
+    coh_out_error     <= line_error[coh_bank][coh_first[coh_bank]];
+    free_pending_line <= read_line;
+  end
+
+  // Drive the released lines
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rline_valid[port] = out_valid[port];
+      rline[port]       = out_meta[port];
+      rline[port].data  = out_no_line[port] ? '0 : read_data[out_bank[port]][out_copy[port]];
+    end
+  end
+
+  assign coh_line_valid = coh_out_valid;
+  assign coh_line_tag = coh_out_tag;
+  assign coh_line_data = read_data[coh_out_bank][0];
+  assign coh_line_error = coh_out_error;
+
+  assign free_valid = free_pending;
+  assign free_line = free_pending_line;
+
+  assign empty = &ring_empty && line_busy == '0 && &fwd_empty && out_valid == '0 &&
+      !coh_out_valid && free_pending == '0;
+
+  // Assertions
+`ifndef SYNTHESIS
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_check
+    return_to_own_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        be_ret_valid[subch] |-> be_ret[subch].tag[SubchIndex] == subch[0]);
+
+    return_to_waiting_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        be_ret_valid[subch] |-> line_busy[subch][be_ret[subch].tag[RobLineWidth-1:0]] &&
+        !line_present[subch][be_ret[subch].tag[RobLineWidth-1:0]]);
+
+    forward_to_waiting_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fwd_valid[subch] |-> line_busy[subch][fwd_line[subch]] &&
+        !line_present[subch][fwd_line[subch]]);
+
+    write_to_waiting_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_valid[subch] |-> line_busy[subch][write_line[subch]] &&
+        !line_present[subch][write_line[subch]]);
+
+    bind_free_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (bind_axi[subch] || bind_coh[subch]) |-> !line_busy[subch][alloc[subch].rob_line]);
+
+    for (genvar copy = 0; copy < NumCopies; copy++) begin : g_copy
+      read_present_line :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_valid[subch][copy] |-> line_busy[subch][read_line[subch][copy]] &&
+          line_present[subch][read_line[subch][copy]]);
+
+      read_not_written :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          read_valid[subch][copy] && write_valid[subch] |->
+          read_line[subch][copy] != write_line[subch]);
+    end
+
+    no_double_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        &read_valid[subch] |-> read_line[subch][0] != read_line[subch][1]);
+  end
+`endif
+
+endmodule
