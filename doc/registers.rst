@@ -1,0 +1,299 @@
+Register map
+============
+
+You program the block through its APB4 slave, which runs on ``clk``. Every
+register is 32 bits wide and sits at a word-aligned byte offset in a 12-bit
+address space. The registers fall into four groups: identification, control
+and status, error reporting, and the protected fields that set the address
+map, admission limits, scheduler thresholds and port QoS levels. Software can
+use the C header ``include/lmf_regs.h``, which gives every offset as
+``LMF_<REG>_OFFSET`` and every field as ``LMF_<REG>_<FIELD>_SHIFT`` and
+``LMF_<REG>_<FIELD>_MASK`` (the mask is in place, not shifted down).
+
+APB transfers
+-------------
+
+Once the block is open, a transfer completes with no wait states: PREADY is
+high in the first cycle of the access phase. PREADY is low in reset and until
+the block opens (interface specification, Clock and reset). A transfer that is
+already in its access phase when the block opens completes one cycle later.
+
+The block decodes the address and checks a write when it captures the
+transfer, which is in the setup phase. A read returns the register contents of
+that cycle, and STATUS.IDLE is sampled in that cycle for the refusal rule
+below. A write takes effect at the clock edge that ends the access phase, so
+the next transfer already sees the new value, and the programmed outputs to
+the other units change at that edge.
+
+PSTRB is honoured on writes. A byte lane whose strobe is low keeps its old
+value. PPROT is ignored, so every register can be reached with every
+protection type.
+
+Reserved bits read as zero and ignore writes. A write to a read-only register
+is ignored and completes without an error. A read or write at an offset that
+the map does not list, including any offset that is not word aligned, gets
+PSLVERR and sets ERR_STATUS.UNMAPPED. Such a read returns zero.
+
+Register summary
+----------------
+
+The access types are RO (read only), RW (read and write), W1C (write one to
+clear) and P (protected: read and write, with writes subject to the rules in
+Protected registers). Where the two builds differ, the reset column gives the
+default build first and the min build second.
+
+===========  ==================  ======  =====================  ===============================
+Offset       Name                Access  Reset                  Contents
+===========  ==================  ======  =====================  ===============================
+0x000        ID                  RO      0x4C4D4645             Fixed identification value
+0x004        VERSION             RO      0x00010000             Register map version
+0x008        BUILD               RO      0x7 / 0x0              Options present in this build
+0x010        CTRL                RW      0x0                    QUIESCE
+0x014        STATUS              RO      inputs                 IDLE, mode per subchannel
+0x018        OCC0                RO      inputs                 Class occupancy, subchannel 0
+0x01C        OCC1                RO      inputs                 Class occupancy, subchannel 1
+0x020        ERR_STATUS          W1C     0x0                    Sticky error bits
+0x024        IRQ_ENABLE          RW      0x0                    Interrupt enable per error bit
+0x028        ERR_INFO            RO      0x0                    Source and kind of first error
+0x02C        ERR_ADDR_LO         RO      0x0                    First error address, bits 31:0
+0x030        ERR_ADDR_HI         RO      0x0                    First error address, bits 39:32
+0x100        MAP_SEL             P       0x0B0A0C00             Subchannel, rank and bank bits
+0x104        MAP_BG_SEL          P       0x12090807             Bank-group bits and row width
+0x108        MAP_COL0            P       0x04030201             Column bits 0 to 3
+0x10C        MAP_COL1            P       0x00000605             Column bits 4 and 5
+0x110        MAP_BG_HASH0        P       0x0                    Hash mask of bank-group bit 0
+0x114        MAP_BG_HASH1        P       0x0                    Hash mask of bank-group bit 1
+0x118        MAP_BG_HASH2        P       0x0                    Hash mask of bank-group bit 2
+0x11C        MAP_BANK_HASH0      P       0x0                    Hash mask of bank bit 0
+0x120        MAP_BANK_HASH1      P       0x0                    Hash mask of bank bit 1
+0x140        ADM_RESERVE         P       0x04040410 /           Class reserves
+                                         0x04040400
+0x144        ADM_ALPHA           P       0x00000100             Class alpha exponents
+0x148        ADM_ROB_LIMIT       P       0x00101010 /           ROB lines per port and bank
+                                         0x00161515
+0x14C        ADM_BANK_QUEUE      P       0x00000010             AXI entries per bank
+0x150        ADM_WEIGHT          P       0x00010101             Arbitration weight per port
+0x160        SCH_WATERMARK       P       0x00080820             Write-mode watermarks and batch
+0x164        SCH_TIMEOUT         P       0x02000080             Mode timeout and wait limit
+0x168        SCH_BANK            P       0x00001004             Bank gap and starvation
+0x180        QOS_RT_LEVEL        P       0x000C0C0C             Real-time AxQOS level per port
+0x184-0x1BC  QOS_RSVD            RO      0x0                    Reserved for the QoS unit
+===========  ==================  ======  =====================  ===============================
+
+Identification and control
+--------------------------
+
+ID always reads 0x4C4D4645. VERSION holds the major number of the register map
+in bits 31:16 (1) and the minor number in bits 15:0 (0).
+
+=========  =====  =========  =======================================================
+Register   Bits   Field      Meaning
+=========  =====  =========  =======================================================
+BUILD      0      COH        The coherent port is built
+BUILD      1      FWD        Read forwarding is built
+BUILD      2      QOS        The QoS regulators are built
+CTRL       0      QUIESCE    Stop new AXI bursts and collect the coherent credits
+STATUS     0      IDLE       Nothing is outstanding anywhere in the block
+STATUS     9:8    MODE       Bit 8 + n is high while subchannel n is in write mode
+OCC0/1     6:0    COH        Pool entries of the coherent class
+OCC0/1     14:8   RT         Pool entries of the AXI real-time read class
+OCC0/1     22:16  BE         Pool entries of the AXI best-effort read class
+OCC0/1     30:24  WR         Pool entries of the AXI write class
+=========  =====  =========  =======================================================
+
+IDLE is high when no AXI transaction or coherent request is outstanding, both
+pools, both forward buffers and the ROB are empty, and the block holds all 32
+coherent credits. The credit term is always true in the min build. STATUS,
+OCC0 and OCC1 have no reset value of their own because they show the state of
+the other units.
+
+Address map
+-----------
+
+Each select field holds the index of a bit of the line address L = A[39:6],
+so index i stands for address bit i + 6. The row is made of the 21 line
+address bits that no select names, in ascending order. ROW_BITS is the number
+of row bits that the memory has, and a line whose row needs more bits is
+beyond capacity. Each bank-group bit and bank bit is XORed with the parity of
+the row ANDed with its hash mask. The address map page of the interface
+specification gives the full mapping.
+
+==============  =====  =========  =====================================
+Register        Bits   Field      Meaning
+==============  =====  =========  =====================================
+MAP_SEL         5:0    SUBCH      L index of the subchannel bit
+MAP_SEL         13:8   RANK       L index of the rank bit
+MAP_SEL         21:16  BANK0      L index of bank bit 0
+MAP_SEL         29:24  BANK1      L index of bank bit 1
+MAP_BG_SEL      5:0    BG0        L index of bank-group bit 0
+MAP_BG_SEL      13:8   BG1        L index of bank-group bit 1
+MAP_BG_SEL      21:16  BG2        L index of bank-group bit 2
+MAP_BG_SEL      28:24  ROW_BITS   Row width of the memory
+MAP_COL0        5:0    COL0       L index of column bit 0
+MAP_COL0        13:8   COL1       L index of column bit 1
+MAP_COL0        21:16  COL2       L index of column bit 2
+MAP_COL0        29:24  COL3       L index of column bit 3
+MAP_COL1        5:0    COL4       L index of column bit 4
+MAP_COL1        13:8   COL5       L index of column bit 5
+MAP_BG_HASHn    17:0   ROWS       Row bits hashed into bank-group bit n
+MAP_BANK_HASHn  17:0   ROWS       Row bits hashed into bank bit n
+==============  =====  =========  =====================================
+
+Admission, scheduler and ports
+------------------------------
+
+The class fields of ADM_RESERVE and ADM_ALPHA use the same byte lanes as the
+occupancy registers: COH in lane 0, RT in lane 1, BE in lane 2 and WR in
+lane 3. The per-port fields use lane n for AXI port n.
+
+==============  =====  ================  =================================================
+Register        Bits   Field             Meaning
+==============  =====  ================  =================================================
+ADM_RESERVE     6:0    COH, RT, BE, WR   Reserved pool entries of the class (one per lane)
+ADM_ALPHA       2:0    COH, RT, BE, WR   Exponent k of alpha = 2^k, two's complement
+                                         (one per lane)
+ADM_ROB_LIMIT   6:0    PORT0, 1, 2       ROB lines that the port may hold in each ROB bank
+                                         (one per lane)
+ADM_BANK_QUEUE  5:0    MAX               AXI admission to a bank stops while the bank holds
+                                         this many AXI entries
+ADM_WEIGHT      3:0    PORT0, 1, 2       Weight of the port in admission arbitration
+                                         (one per lane)
+SCH_WATERMARK   6:0    WRITE_HIGH        Pending writes that start write mode
+SCH_WATERMARK   14:8   WRITE_LOW         Pending writes at which write mode may end
+SCH_WATERMARK   22:16  MIN_BATCH         Write picks before write mode may end on
+                                         WRITE_LOW
+SCH_TIMEOUT     9:0    MODE_TIMEOUT      Cycles a request waits for the other mode before
+                                         the mode changes
+SCH_TIMEOUT     27:16  WAIT_LIMIT        Cycles an eligible entry waits unpicked before it
+                                         turns urgent
+SCH_BANK        3:0    BANK_GAP          Cycles a bank is masked from select after a pick
+SCH_BANK        15:8   STARVE_THRESHOLD  Bypasses by younger picks to the same bank before
+                                         an entry turns urgent
+QOS_RT_LEVEL    3:0    PORT0, 1, 2       ARQOS at or above which a read of the port is
+                                         real time (one per lane)
+==============  =====  ================  =================================================
+
+The words from 0x184 to 0x1BC are reserved for the token buckets, the class map
+and the latency limits of the QoS unit. In this version of the map they read
+as zero and ignore writes without an error.
+
+Reprogramming the block
+-----------------------
+
+You change the protected registers only while the block is quiesced and idle:
+
+1. Write 1 to CTRL.QUIESCE. The AXI ports stop accepting AR and AW but still
+   take the W beats of bursts they have accepted, and the coherent port raises
+   its quiesce request and collects its credits.
+2. Poll STATUS.IDLE until it reads 1.
+3. Write the protected registers.
+4. Write 0 to CTRL.QUIESCE.
+
+Each write in step 3 is checked against the whole register set as it would be
+after that write. When a change spans several registers, order the writes so
+that every intermediate state is legal. For example, to swap the subchannel
+bit with column bit 0, first move the subchannel select to an unused index,
+then set column bit 0, then set the subchannel select.
+
+The following C fragment sets the weights of ports 0, 1 and 2 to 3, 1 and 1.
+
+.. code-block:: c
+
+   apb_write(LMF_CTRL_OFFSET, LMF_CTRL_QUIESCE_MASK);
+   while (!(apb_read(LMF_STATUS_OFFSET) & LMF_STATUS_IDLE_MASK)) {
+   }
+   apb_write(LMF_ADM_WEIGHT_OFFSET, (3u << LMF_ADM_WEIGHT_PORT0_SHIFT) |
+                                    (1u << LMF_ADM_WEIGHT_PORT1_SHIFT) |
+                                    (1u << LMF_ADM_WEIGHT_PORT2_SHIFT));
+   apb_write(LMF_CTRL_OFFSET, 0);
+
+Protected registers
+-------------------
+
+A write to a protected register (access type P) is accepted only when all of
+the following hold:
+
+- CTRL.QUIESCE is set.
+- STATUS.IDLE is high.
+- The register set after the write is legal by the table below.
+
+Otherwise the write is refused. A refused write gets PSLVERR, changes no
+register and sets ERR_STATUS.REFUSED. A write whose strobes are all low follows
+the same rule. With partial strobes the check uses the merged value, in which
+the lanes without strobes keep their old contents.
+
+=====================  ==========================================================
+Registers              Legal values
+=====================  ==========================================================
+MAP_SEL to MAP_COL1    The 13 selects (SUBCH, RANK, BANK0 and 1, BG0 to 2, COL0
+                       to 5) are all different and each is at most 33
+MAP_BG_SEL             ROW_BITS is at most 18
+ADM_RESERVE            The four reserves sum to at most 64
+ADM_RESERVE            COH is at least 16 when the coherent port is built
+ADM_ROB_LIMIT          The three limits sum to at most 48 when the coherent port
+                       is built, and to at most 64 when it is not
+ADM_ALPHA              No exponent is -4 (encoding 0b100)
+ADM_BANK_QUEUE         MAX is at least 1
+SCH_WATERMARK          WRITE_LOW is below WRITE_HIGH
+SCH_TIMEOUT            MODE_TIMEOUT and WAIT_LIMIT are at least 1
+SCH_BANK               BANK_GAP and STARVE_THRESHOLD are at least 1
+=====================  ==========================================================
+
+All other protected fields accept any value, including zero: the hash masks,
+the port weights, MIN_BATCH and QOS_RT_LEVEL.
+
+The coherent reserve covers the 16 credits that the home node holds per
+subchannel, and the 48 AXI lines of a ROB bank are what is left once 16 lines
+are kept for coherent reads. A limit sum of at most 48 gives each port lines of
+its own in each bank, so the ports cannot deadlock one another through the ROB.
+
+Errors and interrupt
+--------------------
+
+ERR_STATUS holds one sticky bit per error kind. IRQ_ENABLE has the same
+layout. A bit is set by the event in the table and stays set until you write
+1 to it. When an event and the clearing write hit the same bit in the same
+cycle, the bit stays set.
+
+====  ==========  ========================================================
+Bit   Name        Set by
+====  ==========  ========================================================
+0     BURST       An AXI burst answered with SLVERR for its form (FIXED,
+                  illegal WRAP, 4 KB crossing, SIZE above 64 bytes)
+1     DECODE      An AXI line request beyond the programmed capacity
+2     WLAST       WLAST on the wrong beat, or missing on the last beat
+3     RETURN      A back-end read return with its error flag
+4     COH_CREDIT  A coherent request without a credit for its subchannel
+5     COH_DECODE  A coherent request beyond the programmed capacity
+6     REFUSED     A refused write to a protected register
+7     UNMAPPED    An APB access to an offset that the map does not list
+====  ==========  ========================================================
+
+The ``irq`` output is a level. It is high while any ERR_STATUS bit is set
+together with its IRQ_ENABLE bit, from the clock edge that sets the status bit
+until the edge that clears it or its enable.
+
+ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI describe the first error that sets a bit
+while ERR_STATUS is all zero, counting bits cleared in the same cycle as clear.
+Later errors do not change them until you have cleared every ERR_STATUS bit.
+When several errors arrive in the same cycle, the one captured is the first in
+this order: AXI port 0, 1 and 2, the back-end return, the coherent credit
+error, the coherent capacity error, and the APB access.
+
+===========  =====  ======  =============================================
+Register     Bits   Field   Meaning
+===========  =====  ======  =============================================
+ERR_INFO     2:0    SOURCE  Where the error came from (table below)
+ERR_INFO     10:8   KIND    ERR_STATUS bit number of the error
+ERR_ADDR_LO  31:0   ADDR    Address bits 31:0
+ERR_ADDR_HI  7:0    ADDR    Address bits 39:32
+===========  =====  ======  =============================================
+
+======  =============  ==================================================
+SOURCE  Origin         Captured address
+======  =============  ==================================================
+0 to 2  AXI port n     The address that the port reports with the error
+3       Coherent port  Zero
+4       Back end       Zero
+5       APB            PADDR of the refused or unmapped transfer
+======  =============  ==================================================

@@ -1,0 +1,737 @@
+// Configuration and status registers
+
+module lmf_csr
+  import lmf_pkg::*;
+#(
+    parameter lmf_cfg_t Cfg = LmfCfgDefault
+) (
+    input logic clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions use the reset as their disable term.
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic open,
+
+    // APB4 slave
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [11:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Protection attributes are ignored: every register is open to every access type.
+    input  logic [ 2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+    output logic        irq,
+
+    // Programmable fields
+    output map_regs_t   map_regs,
+    output admit_regs_t admit_regs,
+    output sched_regs_t sched_regs,
+    output port_regs_t  port_regs,
+    output logic        quiesce,
+
+    // Status
+    input logic                                      idle,
+    input mode_e [NumSubch-1:0]                      mode,
+    input logic  [NumSubch-1:0][NumClasses-1:0][6:0] class_occupancy,
+
+    // Error reports; several can arrive in one cycle
+    input logic   [NumAxiPorts-1:0]                error_valid,
+    input error_e [NumAxiPorts-1:0]                error_code,
+    input logic   [NumAxiPorts-1:0][AddrWidth-1:0] error_addr,
+    input logic                                    return_error,
+    input logic                                    coh_credit_error,
+    input logic                                    coh_decode_error
+);
+
+  typedef logic [11:0] offset_t;
+  typedef logic [31:0] word_t;
+
+  localparam int unsigned LaneWidth = 8;
+  localparam int unsigned NumLanes = 4;
+
+  // Register offsets
+  localparam offset_t RegId = 12'h000;
+  localparam offset_t RegVersion = 12'h004;
+  localparam offset_t RegBuild = 12'h008;
+  localparam offset_t RegCtrl = 12'h010;
+  localparam offset_t RegStatus = 12'h014;
+  localparam offset_t RegOccupancy0 = 12'h018;
+  localparam offset_t RegOccupancy1 = 12'h01C;
+  localparam offset_t RegErrStatus = 12'h020;
+  localparam offset_t RegIrqEnable = 12'h024;
+  localparam offset_t RegErrInfo = 12'h028;
+  localparam offset_t RegErrAddrLo = 12'h02C;
+  localparam offset_t RegErrAddrHi = 12'h030;
+
+  localparam offset_t RegMapSel = 12'h100;
+  localparam offset_t RegMapBankGroupSel = 12'h104;
+  localparam offset_t RegMapColumn0 = 12'h108;
+  localparam offset_t RegMapColumn1 = 12'h10C;
+  localparam offset_t RegMapBankGroupHash0 = 12'h110;
+  localparam offset_t RegMapBankHash0 = 12'h11C;
+  localparam offset_t RegMapLast = 12'h120;
+
+  localparam offset_t RegAdmitReserve = 12'h140;
+  localparam offset_t RegAdmitAlpha = 12'h144;
+  localparam offset_t RegAdmitRobLimit = 12'h148;
+  localparam offset_t RegAdmitBankQueue = 12'h14C;
+  localparam offset_t RegAdmitWeight = 12'h150;
+
+  localparam offset_t RegSchedWatermark = 12'h160;
+  localparam offset_t RegSchedTimeout = 12'h164;
+  localparam offset_t RegSchedBank = 12'h168;
+
+  localparam offset_t RegQosRtLevel = 12'h180;
+  localparam offset_t RegQosReservedFirst = 12'h184;
+  localparam offset_t RegQosReservedLast = 12'h1BC;
+
+  // Identification
+  localparam word_t IdValue = 32'h4C4D_4645;
+  localparam word_t VersionValue = 32'h0001_0000;
+
+  // Error status bits
+  localparam int unsigned NumErrBits = 8;
+  localparam int unsigned ErrBitRefused = 6;
+  localparam int unsigned ErrBitUnmapped = 7;
+  localparam int unsigned ErrKindWidth = $clog2(NumErrBits);
+  localparam int unsigned ErrSourceWidth = 3;
+
+  // Error sources, in capture priority order
+  localparam int unsigned NumErrSources = NumAxiPorts + 4;
+  localparam int unsigned ErrSourceReturn = NumAxiPorts;
+  localparam int unsigned ErrSourceCohCredit = NumAxiPorts + 1;
+  localparam int unsigned ErrSourceCohDecode = NumAxiPorts + 2;
+  localparam int unsigned ErrSourceApb = NumAxiPorts + 3;
+
+  // Source codes in ERR_INFO
+  localparam logic [ErrSourceWidth-1:0] SourceCodeCoh = ErrSourceWidth'(NumAxiPorts);
+  localparam logic [ErrSourceWidth-1:0] SourceCodeBackEnd = ErrSourceWidth'(NumAxiPorts + 1);
+  localparam logic [ErrSourceWidth-1:0] SourceCodeApb = ErrSourceWidth'(NumAxiPorts + 2);
+
+  // Legal limits
+  localparam int unsigned SumWidth = 9;
+  localparam int unsigned RobLimitMax = Cfg.coh_en ?
+      RobBankLines - int'(Cfg.coh_credits) : RobBankLines;
+  localparam logic [2:0] AlphaExpIllegal = 3'b100;
+
+  localparam map_regs_t MapReset = map_regs_default();
+  localparam admit_regs_t AdmitReset = admit_regs_default(Cfg);
+  localparam sched_regs_t SchedReset = sched_regs_default();
+  localparam port_regs_t PortReset = port_regs_default();
+
+  typedef enum logic [2:0] {
+    AccessNone,
+    AccessRead,
+    AccessControl,
+    AccessIrqEnable,
+    AccessErrClear,
+    AccessProtected
+  } access_e;
+
+  // Merge the strobed lanes of a write into the old word
+  function automatic word_t merge_word(word_t old_word, word_t data, word_t lane_mask);
+    return (old_word & ~lane_mask) | (data & lane_mask);
+  endfunction
+
+  // Read views of the protected groups
+  function automatic word_t map_read(map_regs_t regs, offset_t offset);
+    word_t word = '0;
+    case (offset)
+      RegMapSel: begin
+        word[0+:LineBitIndexWidth] = regs.subch_bit;
+        word[LaneWidth+:LineBitIndexWidth] = regs.rank_bit[0];
+        for (int bit_index = 0; bit_index < BankWidth; bit_index++) begin
+          word[(2+bit_index)*LaneWidth+:LineBitIndexWidth] = regs.bank_bit[bit_index];
+        end
+      end
+      RegMapBankGroupSel: begin
+        for (int bit_index = 0; bit_index < BankGroupWidth; bit_index++) begin
+          word[bit_index*LaneWidth+:LineBitIndexWidth] = regs.bank_group_bit[bit_index];
+        end
+        word[3*LaneWidth+:RowBitsWidth] = regs.row_bits;
+      end
+      RegMapColumn0: begin
+        for (int bit_index = 0; bit_index < NumLanes; bit_index++) begin
+          word[bit_index*LaneWidth+:LineBitIndexWidth] = regs.column_bit[bit_index];
+        end
+      end
+      RegMapColumn1: begin
+        for (int bit_index = NumLanes; bit_index < ColumnWidth; bit_index++) begin
+          word[(bit_index-NumLanes)*LaneWidth+:LineBitIndexWidth] = regs.column_bit[bit_index];
+        end
+      end
+      default: begin
+        for (int bit_index = 0; bit_index < BankGroupWidth; bit_index++) begin
+          if (offset == RegMapBankGroupHash0 + offset_t'(4 * bit_index)) begin
+            word[RowWidth-1:0] = regs.bank_group_hash[bit_index];
+          end
+        end
+        for (int bit_index = 0; bit_index < BankWidth; bit_index++) begin
+          if (offset == RegMapBankHash0 + offset_t'(4 * bit_index)) begin
+            word[RowWidth-1:0] = regs.bank_hash[bit_index];
+          end
+        end
+      end
+    endcase
+    return word;
+  endfunction
+
+  function automatic word_t admit_read(admit_regs_t regs, offset_t offset);
+    word_t word = '0;
+    case (offset)
+      RegAdmitReserve: begin
+        for (int class_index = 0; class_index < NumClasses; class_index++) begin
+          word[class_index*LaneWidth+:7] = regs.reserve[class_index];
+        end
+      end
+      RegAdmitAlpha: begin
+        for (int class_index = 0; class_index < NumClasses; class_index++) begin
+          word[class_index*LaneWidth+:3] = regs.alpha_exp[class_index];
+        end
+      end
+      RegAdmitRobLimit: begin
+        for (int port = 0; port < NumAxiPorts; port++) begin
+          word[port*LaneWidth+:7] = regs.rob_limit[port];
+        end
+      end
+      RegAdmitBankQueue: word[5:0] = regs.bank_queue_max;
+      RegAdmitWeight: begin
+        for (int port = 0; port < NumAxiPorts; port++) begin
+          word[port*LaneWidth+:4] = regs.weight[port];
+        end
+      end
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic word_t sched_read(sched_regs_t regs, offset_t offset);
+    word_t word = '0;
+    case (offset)
+      RegSchedWatermark: begin
+        word[6:0]   = regs.write_high;
+        word[14:8]  = regs.write_low;
+        word[22:16] = regs.min_batch;
+      end
+      RegSchedTimeout: begin
+        word[9:0]   = regs.mode_timeout;
+        word[27:16] = regs.wait_limit;
+      end
+      RegSchedBank: begin
+        word[3:0]  = regs.bank_gap;
+        word[15:8] = regs.starve_threshold;
+      end
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic word_t port_read(port_regs_t regs, offset_t offset);
+    word_t word = '0;
+    if (offset == RegQosRtLevel) begin
+      for (int port = 0; port < NumAxiPorts; port++) begin
+        word[port*LaneWidth+:4] = regs.rt_qos_level[port];
+      end
+    end
+    return word;
+  endfunction
+
+  // Write views of the protected groups; other offsets leave the group unchanged
+  function automatic map_regs_t map_write(map_regs_t regs, offset_t offset, word_t word);
+    map_regs_t next = regs;
+    case (offset)
+      RegMapSel: begin
+        next.subch_bit   = word[0+:LineBitIndexWidth];
+        next.rank_bit[0] = word[LaneWidth+:LineBitIndexWidth];
+        for (int bit_index = 0; bit_index < BankWidth; bit_index++) begin
+          next.bank_bit[bit_index] = word[(2+bit_index)*LaneWidth+:LineBitIndexWidth];
+        end
+      end
+      RegMapBankGroupSel: begin
+        for (int bit_index = 0; bit_index < BankGroupWidth; bit_index++) begin
+          next.bank_group_bit[bit_index] = word[bit_index*LaneWidth+:LineBitIndexWidth];
+        end
+        next.row_bits = word[3*LaneWidth+:RowBitsWidth];
+      end
+      RegMapColumn0: begin
+        for (int bit_index = 0; bit_index < NumLanes; bit_index++) begin
+          next.column_bit[bit_index] = word[bit_index*LaneWidth+:LineBitIndexWidth];
+        end
+      end
+      RegMapColumn1: begin
+        for (int bit_index = NumLanes; bit_index < ColumnWidth; bit_index++) begin
+          next.column_bit[bit_index] = word[(bit_index-NumLanes)*LaneWidth+:LineBitIndexWidth];
+        end
+      end
+      default: begin
+        for (int bit_index = 0; bit_index < BankGroupWidth; bit_index++) begin
+          if (offset == RegMapBankGroupHash0 + offset_t'(4 * bit_index)) begin
+            next.bank_group_hash[bit_index] = word[RowWidth-1:0];
+          end
+        end
+        for (int bit_index = 0; bit_index < BankWidth; bit_index++) begin
+          if (offset == RegMapBankHash0 + offset_t'(4 * bit_index)) begin
+            next.bank_hash[bit_index] = word[RowWidth-1:0];
+          end
+        end
+      end
+    endcase
+    return next;
+  endfunction
+
+  function automatic admit_regs_t admit_write(admit_regs_t regs, offset_t offset, word_t word);
+    admit_regs_t next = regs;
+    case (offset)
+      RegAdmitReserve: begin
+        for (int class_index = 0; class_index < NumClasses; class_index++) begin
+          next.reserve[class_index] = word[class_index*LaneWidth+:7];
+        end
+      end
+      RegAdmitAlpha: begin
+        for (int class_index = 0; class_index < NumClasses; class_index++) begin
+          next.alpha_exp[class_index] = word[class_index*LaneWidth+:3];
+        end
+      end
+      RegAdmitRobLimit: begin
+        for (int port = 0; port < NumAxiPorts; port++) begin
+          next.rob_limit[port] = word[port*LaneWidth+:7];
+        end
+      end
+      RegAdmitBankQueue: next.bank_queue_max = word[5:0];
+      RegAdmitWeight: begin
+        for (int port = 0; port < NumAxiPorts; port++) begin
+          next.weight[port] = word[port*LaneWidth+:4];
+        end
+      end
+      default: next = regs;
+    endcase
+    return next;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The top bits of every scheduler register are reserved.
+  function automatic sched_regs_t sched_write(sched_regs_t regs, offset_t offset, word_t word);
+    /* verilator lint_on UNUSEDSIGNAL */
+    sched_regs_t next = regs;
+    case (offset)
+      RegSchedWatermark: begin
+        next.write_high = word[6:0];
+        next.write_low  = word[14:8];
+        next.min_batch  = word[22:16];
+      end
+      RegSchedTimeout: begin
+        next.mode_timeout = word[9:0];
+        next.wait_limit   = word[27:16];
+      end
+      RegSchedBank: begin
+        next.bank_gap = word[3:0];
+        next.starve_threshold = word[15:8];
+      end
+      default: next = regs;
+    endcase
+    return next;
+  endfunction
+
+  function automatic port_regs_t port_write(port_regs_t regs, offset_t offset, word_t word);
+    port_regs_t next = regs;
+    if (offset == RegQosRtLevel) begin
+      for (int port = 0; port < NumAxiPorts; port++) begin
+        next.rt_qos_level[port] = word[port*LaneWidth+:4];
+      end
+    end
+    return next;
+  endfunction
+
+  // Legality of whole groups
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Hash masks have no legality rule.
+  function automatic logic map_legal(map_regs_t regs);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [MappedBits-1:0][LineBitIndexWidth-1:0] selects;
+    logic legal = 1'b1;
+    selects = {regs.subch_bit, regs.rank_bit, regs.bank_group_bit, regs.bank_bit, regs.column_bit};
+    for (int first = 0; first < MappedBits; first++) begin
+      if (int'(selects[first]) >= LineAddrWidth) legal = 1'b0;
+      for (int second = first + 1; second < MappedBits; second++) begin
+        if (selects[first] == selects[second]) legal = 1'b0;
+      end
+    end
+    if (int'(regs.row_bits) > RowWidth) legal = 1'b0;
+    return legal;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Port weights have no legality rule.
+  function automatic logic admit_legal(admit_regs_t regs);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SumWidth-1:0] reserve_sum = '0;
+    logic [SumWidth-1:0] rob_sum = '0;
+    logic legal = 1'b1;
+    for (int class_index = 0; class_index < NumClasses; class_index++) begin
+      reserve_sum += SumWidth'(regs.reserve[class_index]);
+      if (regs.alpha_exp[class_index] == AlphaExpIllegal) legal = 1'b0;
+    end
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rob_sum += SumWidth'(regs.rob_limit[port]);
+    end
+    if (int'(reserve_sum) > PoolEntries) legal = 1'b0;
+    if (int'(rob_sum) > RobLimitMax) legal = 1'b0;
+    if (Cfg.coh_en && regs.reserve[ClassCoh] < 7'(Cfg.coh_credits)) legal = 1'b0;
+    if (regs.bank_queue_max == '0) legal = 1'b0;
+    return legal;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A minimum batch of zero is legal.
+  function automatic logic sched_legal(sched_regs_t regs);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return (regs.write_low < regs.write_high) && (regs.bank_gap != '0) &&
+        (regs.mode_timeout != '0) && (regs.starve_threshold != '0) && (regs.wait_limit != '0);
+  endfunction
+
+  // Status and control state
+  logic                         quiesce_q;
+  logic    [    NumErrBits-1:0] err_status_q;
+  logic    [    NumErrBits-1:0] irq_enable_q;
+  logic    [ErrSourceWidth-1:0] err_source_q;
+  logic    [  ErrKindWidth-1:0] err_kind_q;
+  logic    [     AddrWidth-1:0] err_addr_q;
+
+  // APB transfer captured in the cycle before its completion
+  logic                         pending_q;
+  access_e                      access_q;
+  offset_t                      offset_q;
+  word_t                        write_data_q;
+  word_t                        lane_mask_q;
+  logic                         write_ok_q;
+  logic                         refused_q;
+  logic                         unmapped_q;
+  word_t                        prdata_q;
+
+  // Transfer decode
+  logic                         capture;
+  offset_t                      capture_offset;
+  word_t                        capture_lane_mask;
+  word_t                        read_word;
+  access_e                      capture_access;
+  word_t                        candidate_word;
+  logic                         candidate_legal;
+  logic                         capture_refused;
+
+  // Capture a transfer in its setup phase, or in its access phase when the block
+  // was closed during setup. PREADY follows one cycle after the capture.
+  assign capture = psel && open && !pending_q;
+  assign capture_offset = paddr;
+
+  // Expand byte strobes to a bit mask
+  always_comb begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      capture_lane_mask[lane*LaneWidth+:LaneWidth] = {LaneWidth{pstrb[lane]}};
+    end
+  end
+
+  // Decode the address and read the register
+  always_comb begin
+    read_word = '0;
+    capture_access = AccessRead;
+    case (capture_offset)
+      RegId: read_word = IdValue;
+      RegVersion: read_word = VersionValue;
+      RegBuild: read_word = word_t'({Cfg.qos_en, Cfg.fwd_en, Cfg.coh_en});
+      RegCtrl: begin
+        read_word[0]   = quiesce_q;
+        capture_access = AccessControl;
+      end
+      RegStatus: begin
+        read_word[0] = idle;
+        for (int subch = 0; subch < NumSubch; subch++) begin
+          read_word[LaneWidth+subch] = (mode[subch] == ModeWrite);
+        end
+      end
+      RegOccupancy0, RegOccupancy1: begin
+        for (int class_index = 0; class_index < NumClasses; class_index++) begin
+          read_word[class_index*LaneWidth+:7] =
+              class_occupancy[capture_offset == RegOccupancy1][class_index];
+        end
+      end
+      RegErrStatus: begin
+        read_word[NumErrBits-1:0] = err_status_q;
+        capture_access = AccessErrClear;
+      end
+      RegIrqEnable: begin
+        read_word[NumErrBits-1:0] = irq_enable_q;
+        capture_access = AccessIrqEnable;
+      end
+      RegErrInfo: begin
+        read_word[ErrSourceWidth-1:0] = err_source_q;
+        read_word[LaneWidth+:ErrKindWidth] = err_kind_q;
+      end
+      RegErrAddrLo: read_word = err_addr_q[31:0];
+      RegErrAddrHi: read_word[AddrWidth-33:0] = err_addr_q[AddrWidth-1:32];
+      RegMapSel, RegMapBankGroupSel, RegMapColumn0, RegMapColumn1, RegAdmitReserve,
+          RegAdmitAlpha, RegAdmitRobLimit, RegAdmitBankQueue, RegAdmitWeight,
+          RegSchedWatermark, RegSchedTimeout, RegSchedBank, RegQosRtLevel: begin
+        read_word = map_read(map_regs, capture_offset) | admit_read(admit_regs, capture_offset) |
+            sched_read(sched_regs, capture_offset) | port_read(port_regs, capture_offset);
+        capture_access = AccessProtected;
+      end
+      default: begin
+        if (capture_offset[1:0] != 2'b00) begin
+          capture_access = AccessNone;
+        end else if (capture_offset >= RegMapBankGroupHash0 && capture_offset <= RegMapLast) begin
+          read_word = map_read(map_regs, capture_offset);
+          capture_access = AccessProtected;
+        end else if (capture_offset < RegQosReservedFirst || capture_offset > RegQosReservedLast) begin
+          capture_access = AccessNone;
+        end
+      end
+    endcase
+  end
+
+  // Check the groups as they would be after the write
+  always_comb begin
+    candidate_word = merge_word(read_word, pwdata, capture_lane_mask);
+    candidate_legal = map_legal(map_write(map_regs, capture_offset, candidate_word)) &&
+        admit_legal(admit_write(admit_regs, capture_offset, candidate_word)) &&
+        sched_legal(sched_write(sched_regs, capture_offset, candidate_word));
+    capture_refused = pwrite && (capture_access == AccessProtected) &&
+        !(quiesce_q && idle && candidate_legal);
+  end
+
+  // Register the transfer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      access_q <= AccessNone;
+      offset_q <= '0;
+      write_data_q <= '0;
+      lane_mask_q <= '0;
+      write_ok_q <= 1'b0;
+      refused_q <= 1'b0;
+      unmapped_q <= 1'b0;
+      prdata_q <= '0;
+    end else begin
+      pending_q  <= capture;
+      refused_q  <= 1'b0;
+      unmapped_q <= 1'b0;
+      write_ok_q <= 1'b0;
+      if (capture) begin
+        access_q <= capture_access;
+        offset_q <= capture_offset;
+        write_data_q <= pwdata & capture_lane_mask;
+        lane_mask_q <= capture_lane_mask;
+        write_ok_q <= pwrite && (capture_access != AccessNone) && !capture_refused;
+        refused_q <= capture_refused;
+        unmapped_q <= (capture_access == AccessNone);
+        prdata_q <= read_word;
+      end
+    end
+  end
+
+  // Access phase
+  logic apb_access;
+  logic write_accept;
+  logic protected_accept;
+  logic [NumErrBits-1:0] err_clear;
+
+  assign apb_access = psel && penable && pending_q;
+  assign write_accept = apb_access && write_ok_q;
+  assign protected_accept = write_accept && (access_q == AccessProtected);
+  assign err_clear = (write_accept && access_q == AccessErrClear) ?
+      write_data_q[NumErrBits-1:0] : '0;
+
+  assign pready = pending_q;
+  assign prdata = prdata_q;
+  assign pslverr = refused_q || unmapped_q;
+
+  // Merge a protected write into its register
+  word_t protected_old;
+  word_t protected_word;
+
+  always_comb begin
+    protected_old = map_read(map_regs, offset_q) | admit_read(admit_regs, offset_q) |
+        sched_read(sched_regs, offset_q) | port_read(port_regs, offset_q);
+    protected_word = merge_word(protected_old, write_data_q, lane_mask_q);
+  end
+
+  // Apply accepted writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_q <= 1'b0;
+      irq_enable_q <= '0;
+      map_regs <= MapReset;
+      admit_regs <= AdmitReset;
+      sched_regs <= SchedReset;
+      port_regs <= PortReset;
+    end else if (write_accept) begin
+      if (access_q == AccessControl) begin
+        quiesce_q <= lane_mask_q[0] ? write_data_q[0] : quiesce_q;
+      end
+      if (access_q == AccessIrqEnable) begin
+        irq_enable_q <= write_data_q[NumErrBits-1:0] |
+            (irq_enable_q & ~lane_mask_q[NumErrBits-1:0]);
+      end
+      if (protected_accept) begin
+        map_regs   <= map_write(map_regs, offset_q, protected_word);
+        admit_regs <= admit_write(admit_regs, offset_q, protected_word);
+        sched_regs <= sched_write(sched_regs, offset_q, protected_word);
+        port_regs  <= port_write(port_regs, offset_q, protected_word);
+      end
+    end
+  end
+
+  assign quiesce = quiesce_q;
+
+  // Gather error events
+  logic [NumErrSources-1:0]                     event_valid;
+  logic [NumErrSources-1:0][  ErrKindWidth-1:0] event_kind;
+  logic [NumErrSources-1:0][ErrSourceWidth-1:0] event_source;
+  logic [NumErrSources-1:0][     AddrWidth-1:0] event_addr;
+  logic [   NumErrBits-1:0]                     err_set;
+
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      event_valid[port] = error_valid[port] && (error_code[port] != ErrNone) &&
+          (error_code[port] <= ErrCohDecode);
+      event_kind[port] = ErrKindWidth'(error_code[port] - ErrBurst);
+      event_source[port] = ErrSourceWidth'(port);
+      event_addr[port] = error_addr[port];
+    end
+
+    event_valid[ErrSourceReturn] = return_error;
+    event_kind[ErrSourceReturn] = ErrKindWidth'(ErrReturn - ErrBurst);
+    event_source[ErrSourceReturn] = SourceCodeBackEnd;
+    event_addr[ErrSourceReturn] = '0;
+
+    event_valid[ErrSourceCohCredit] = coh_credit_error;
+    event_kind[ErrSourceCohCredit] = ErrKindWidth'(ErrCohCredit - ErrBurst);
+    event_source[ErrSourceCohCredit] = SourceCodeCoh;
+    event_addr[ErrSourceCohCredit] = '0;
+
+    event_valid[ErrSourceCohDecode] = coh_decode_error;
+    event_kind[ErrSourceCohDecode] = ErrKindWidth'(ErrCohDecode - ErrBurst);
+    event_source[ErrSourceCohDecode] = SourceCodeCoh;
+    event_addr[ErrSourceCohDecode] = '0;
+
+    event_valid[ErrSourceApb] = apb_access && (refused_q || unmapped_q);
+    event_kind[ErrSourceApb] = unmapped_q ? ErrKindWidth'(ErrBitUnmapped) :
+        ErrKindWidth'(ErrBitRefused);
+    event_source[ErrSourceApb] = SourceCodeApb;
+    event_addr[ErrSourceApb] = AddrWidth'(offset_q);
+
+    err_set = '0;
+    for (int source = 0; source < NumErrSources; source++) begin
+      if (event_valid[source]) err_set[event_kind[source]] = 1'b1;
+    end
+  end
+
+  // Record the first error after the status was cleared
+  logic                      record_armed;
+  logic                      record_found;
+  logic [ErrSourceWidth-1:0] record_source;
+  logic [  ErrKindWidth-1:0] record_kind;
+  logic [     AddrWidth-1:0] record_addr;
+
+  always_comb begin
+    record_armed  = (err_status_q & ~err_clear) == '0;
+    record_found  = 1'b0;
+    record_source = '0;
+    record_kind   = '0;
+    record_addr   = '0;
+    for (int source = 0; source < NumErrSources; source++) begin
+      if (event_valid[source] && !record_found) begin
+        record_found  = 1'b1;
+        record_source = event_source[source];
+        record_kind   = event_kind[source];
+        record_addr   = event_addr[source];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_status_q <= '0;
+      err_source_q <= '0;
+      err_kind_q   <= '0;
+      err_addr_q   <= '0;
+    end else begin
+      err_status_q <= (err_status_q & ~err_clear) | err_set;
+      if (record_armed && record_found) begin
+        err_source_q <= record_source;
+        err_kind_q   <= record_kind;
+        err_addr_q   <= record_addr;
+      end
+    end
+  end
+
+  assign irq = |(err_status_q & irq_enable_q);
+
+  // Assertions
+`ifndef SYNTHESIS
+  typedef struct packed {
+    map_regs_t   map;
+    admit_regs_t admit;
+    sched_regs_t sched;
+    port_regs_t  port;
+  } protected_fields_t;
+
+  protected_fields_t protected_fields;
+  logic transfer_held;
+
+  assign protected_fields = '{map_regs, admit_regs, sched_regs, port_regs};
+  assign transfer_held = psel && !(penable && pready);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // APB protocol
+  apb_enable_with_select :
+  assert property (penable |-> psel);
+
+  apb_enable_after_setup :
+  assert property ($rose(penable) |-> $past(psel));
+
+  apb_setup_then_access :
+  assert property (psel && !penable |=> psel && penable);
+
+  apb_access_ends_on_ready :
+  assert property (psel && penable && pready |=> !penable);
+
+  apb_address_stable :
+  assert property (transfer_held |=> $stable(paddr) && $stable(pwrite));
+
+  apb_write_data_stable :
+  assert property (transfer_held && pwrite |=> $stable(pwdata) && $stable(pstrb));
+
+  ready_only_in_access :
+  assert property (pready |-> psel && penable);
+
+  closed_not_ready :
+  assert property (!open |-> !pready);
+
+  // Protected fields
+  protected_change_needs_accept :
+  assert property (!protected_accept |=> $stable(protected_fields));
+
+  protected_frozen_without_quiesce :
+  assert property (!quiesce_q |=> $stable(protected_fields));
+
+  protected_always_legal :
+  assert property (map_legal(map_regs) && admit_legal(admit_regs) && sched_legal(sched_regs));
+
+  // Error reports
+  for (genvar port = 0; port < NumAxiPorts; port++) begin : g_error_code_check
+    error_code_known :
+    assert property (error_valid[port] |-> error_code[port] inside {[ErrBurst : ErrCohDecode]});
+  end
+`endif
+
+endmodule
