@@ -14,16 +14,16 @@ endif
 build_define = $(if $(filter min,$(1)),+define+LMF_BUILD_MIN,)
 
 # sim_test TEST,SEED,BUILD,LOG
-sim_test = $(SIMULATOR) sim --cache $(OUT)/cache/$(3) -I dv/tb -f $(SIM_F) -f $(RTL_F) -f $(TB_F) \
+sim_test = ($(SIMULATOR) sim --cache $(OUT)/cache/$(3) -I dv/tb -f $(SIM_F) -f $(RTL_F) -f $(TB_F) \
   $(MODEL_C) --top lmf_tb --seed $(2) $(call build_define,$(3)) +TEST=$(1) > $(4) 2>&1; \
-  status=$$?; grep -E '^TEST ' $(4) || tail -20 $(4); exit $$status
+  status=$$?; grep -E '^TEST ' $(4) || tail -20 $(4); exit $$status)
 
 # sim_unit BENCH,SEED,LOG
-sim_unit = mkdir -p $(dir $(3)) && $(SIMULATOR) sim --cache $(OUT)/cache/unit -I dv/unit/$(1) \
+sim_unit = (mkdir -p $(dir $(3)) && $(SIMULATOR) sim --cache $(OUT)/cache/unit -I dv/unit/$(1) \
   -f $(SIM_F) -f $(RTL_F) -f dv/unit/$(1)/bench.f --top lmf_$(1)_tb --seed $(2) > $(3) 2>&1; \
-  status=$$?; tail -3 $(3); exit $$status
+  status=$$?; tail -3 $(3); exit $$status)
 
 # elab_check TOP,LOG
-elab_check = $(SYNTHESIS) lint --top $(1) --rules chip --no-latches --check-all \
+elab_check = ($(SYNTHESIS) lint --top $(1) --rules chip --no-latches --check-all \
   --ours syn/macros.v --empty-blackboxes -f $(RTL_F) > $(2) 2>&1; \
-  status=$$?; tail -5 $(2); exit $$status
+  status=$$?; tail -5 $(2); exit $$status)
