@@ -36,7 +36,7 @@ lint-slang:
 
 # Run one test, or the suite of one build (both builds when BUILD is empty)
 ifeq ($(TEST),)
-test:
+test: unit
 	@mkdir -p $(OUT)/tests
 	@dv/run_suite.sh $(SUITE) "$(BUILD)" $(JOBS) $(OUT)/tests "$(MAKE) --no-print-directory run-one"
 else
@@ -51,7 +51,7 @@ run-one:
 # Unit benches of the scheduler, the ROB and the write buffer
 unit:
 	@for bench in sched rob wbuf; do \
-	  $(call sim_unit,$$bench,$(SEED),$(OUT)/unit/$$bench.$(SEED).log) || exit 1; \
+	  $(call sim_unit,$${bench},$(SEED),$(OUT)/unit/$${bench}.$(SEED).log) || exit 1; \
 	done
 
 # Elaborate each build for synthesis: no latch, loop, undriven or multiply driven net

@@ -10,6 +10,10 @@ rtl/lmf_admit.sv
 rtl/lmf_hazard.sv
 rtl/lmf_wbuf.sv
 rtl/lmf_bank_track.sv
+rtl/lmf_sched_age.sv
+rtl/lmf_sched_count.sv
+rtl/lmf_sched_qualify.sv
+rtl/lmf_sched_mode.sv
 rtl/lmf_sched.sv
 rtl/lmf_subch.sv
 rtl/lmf_rob_fwd.sv

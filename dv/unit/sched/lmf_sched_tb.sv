@@ -1,0 +1,906 @@
+// Scheduler unit testbench
+
+module lmf_sched_tb #(
+    parameter bit MinBuild = 1'b0
+);
+  import lmf_pkg::*;
+  import lmf_sched_ref_pkg::*;
+
+  localparam lmf_cfg_t Cfg = MinBuild ? LmfCfgMin : LmfCfgDefault;
+  localparam int unsigned Subch = 1;
+  localparam int Entries = PoolEntries;
+  localparam int ErrorLimit = 10;
+
+  logic                          clk;
+  logic                          rst_n;
+  sched_regs_t                   sched_regs;
+  alloc_t                        alloc;
+  logic        [PoolEntries-1:0] blocked;
+  logic        [PoolEntries-1:0] pinned;
+  logic        [PoolEntries-1:0] merge_pending;
+  logic        [PoolEntries-1:0] data_complete;
+  logic        [PoolEntries-1:0] complete_now;
+  logic        [PoolEntries-1:0] entry_bank_ready;
+  logic        [PoolEntries-1:0] entry_row_hit;
+  logic        [PoolEntries-1:0] qos_urgent;
+  logic        [   EntryWidth:0] raw_blocked_reads;
+  logic                          be_open;
+  logic                          be_cmd_credit;
+  logic                          fwd_credit_return;
+  pick_t                         pick_now;
+  pick_t                         pick;
+  logic                          pick_last_to_bank;
+  logic        [PoolEntries-1:0] starve_urgent;
+  line_data_t                    wbuf_rd_data;
+  line_mask_t                    wbuf_rd_mask;
+  logic                          be_cmd_valid;
+  be_cmd_t                       be_cmd;
+  logic                          fwd_valid;
+  rob_line_t                     fwd_line;
+  line_data_t                    fwd_data;
+  pick_evt_t                     pick_evt;
+  mode_e                         mode;
+  logic                          empty;
+
+  lmf_sched #(
+      .Cfg  (Cfg),
+      .Subch(Subch)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sched_regs       (sched_regs),
+      .alloc            (alloc),
+      .blocked          (blocked),
+      .pinned           (pinned),
+      .merge_pending    (merge_pending),
+      .data_complete    (data_complete),
+      .complete_now     (complete_now),
+      .entry_bank_ready (entry_bank_ready),
+      .entry_row_hit    (entry_row_hit),
+      .qos_urgent       (qos_urgent),
+      .raw_blocked_reads(raw_blocked_reads),
+      .be_open          (be_open),
+      .be_cmd_credit    (be_cmd_credit),
+      .fwd_credit_return(fwd_credit_return),
+      .pick_now         (pick_now),
+      .pick             (pick),
+      .pick_last_to_bank(pick_last_to_bank),
+      .starve_urgent    (starve_urgent),
+      .wbuf_rd_data     (wbuf_rd_data),
+      .wbuf_rd_mask     (wbuf_rd_mask),
+      .be_cmd_valid     (be_cmd_valid),
+      .be_cmd           (be_cmd),
+      .fwd_valid        (fwd_valid),
+      .fwd_line         (fwd_line),
+      .fwd_data         (fwd_data),
+      .pick_evt         (pick_evt),
+      .mode             (mode),
+      .empty            (empty)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Reference and scoreboard state
+  lmf_sched_ref                   model;
+  longint                         cycle;
+  int                             errors;
+  int                             checks;
+  ref_pick_t                      previous_pick;
+  logic                           previous_last_to_bank;
+
+  // Admission stand-in: entries the testbench may allocate next
+  bit                             in_use                [Entries];
+  bit                             entry_is_write        [Entries];
+  int                             entry_bank            [Entries];
+  longint                         entry_alloc_cycle     [Entries];
+  int                             entry_tag             [Entries];
+
+  // Back-end and forward-buffer stand-ins
+  longint                         credit_due            [      $];
+  longint                         fwd_due               [      $];
+  int                             be_latency_max;
+
+  // Traffic knobs, in percent
+  int                             alloc_rate;
+  int                             write_share;
+  int                             forward_share;
+  int                             coherent_share;
+  int                             flip_rate;
+  int                             bank_span;
+  bit                             traffic_on;
+  bit                             drain;
+
+  // Entry the directed phase wants allocated next cycle
+  bit                             directed_alloc;
+  int                             directed_bank;
+  bit                             directed_write;
+  bit                             directed_hit;
+  bit                             directed_ready;
+  bit                             directed_blocked;
+  bit                             directed_qos;
+  int                             directed_entry;
+
+  // Outputs seen at the last check, for the directed phases
+  ref_pick_t                      seen_pick;
+  longint                         seen_cycle;
+  mode_e                          seen_mode;
+  logic                           seen_be_cmd_valid;
+  logic                           seen_fwd_valid;
+  logic         [PoolEntries-1:0] seen_starve_urgent;
+  longint                         entry_pick_cycle      [Entries];
+  int                             total_picks;
+  bit                             stray_pulses;
+
+  // Coverage of the random phases
+  int                             tier_picks            [      4];
+  int                             forward_picks;
+  int                             write_picks_total;
+  int                             mode_switches;
+  int                             credit_stalls;
+  int                             fallback_total;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors >= ErrorLimit) begin
+      $display("sched_tb: stopping after %0d errors", errors);
+      $display("sched_tb: 0 passed, 1 failed");
+      $finish;
+    end
+  endfunction
+
+  function automatic dram_addr_t address_in_bank(int bank);
+    dram_addr_t address;
+    address.rank       = RankWidth'(bank / (NumBankGroups * NumBanksPerGroup));
+    address.bank_group = BankGroupWidth'((bank / NumBanksPerGroup) % NumBankGroups);
+    address.bank       = BankWidth'(bank % NumBanksPerGroup);
+    address.row        = RowWidth'($urandom);
+    address.column     = ColumnWidth'($urandom);
+    return address;
+  endfunction
+
+  function automatic int free_entry();
+    int candidates[$];
+    for (int e = 0; e < Entries; e++) if (!in_use[e]) candidates.push_back(e);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic int any_write_entry();
+    int candidates[$];
+    for (int e = 0; e < Entries; e++) if (in_use[e] && entry_is_write[e]) candidates.push_back(e);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Gather this cycle's inputs for the reference
+  function automatic void sample_inputs(output ref_inputs_t in);
+    in.alloc_valid     = alloc.valid;
+    in.alloc_merged    = alloc.merged;
+    in.alloc_entry     = int'(alloc.entry);
+    in.alloc_write     = alloc.req.write;
+    in.alloc_forwarded = alloc.forwarded;
+    in.alloc_target    = int'(alloc.target);
+    in.alloc_cls       = alloc.req.cls;
+    in.alloc_dram      = alloc.req.dram;
+    in.alloc_rob_line  = int'(alloc.rob_line);
+    for (int e = 0; e < Entries; e++) begin
+      in.blocked[e]       = blocked[e];
+      in.pinned[e]        = pinned[e];
+      in.merge_pending[e] = merge_pending[e];
+      in.data_complete[e] = data_complete[e];
+      in.complete_now[e]  = complete_now[e];
+      in.bank_ready[e]    = entry_bank_ready[e];
+      in.row_hit[e]       = entry_row_hit[e];
+      in.qos_urgent[e]    = qos_urgent[e];
+    end
+    in.raw_blocked_reads = int'(raw_blocked_reads);
+    in.be_open           = be_open;
+    in.be_cmd_credit     = be_cmd_credit;
+    in.fwd_credit_return = fwd_credit_return;
+  endfunction
+
+  // Compare the select result and the registered outputs with the reference
+  task automatic check_cycle();
+    ref_inputs_t in;
+    ref_pick_t   expected;
+    ref_pick_t   actual;
+    bit          alloc_pending;
+
+    sample_inputs(in);
+    model.qualify(in);
+    expected            = model.select(cycle, in);
+
+    actual.valid        = pick_now.valid;
+    actual.entry        = int'(pick_now.entry);
+    actual.write        = pick_now.write;
+    actual.forwarded    = pick_now.forwarded;
+    actual.source_entry = int'(pick_now.source_entry);
+    actual.bank         = int'(pick_now.bank);
+    actual.tier         = pick_now.tier;
+    actual.mode         = pick_now.mode;
+    checks++;
+
+    if (expected.valid != actual.valid) begin
+      fail($sformatf(
+           "pick valid %0d, reference %0d (entry %0d tier %s)",
+           actual.valid,
+           expected.valid,
+           expected.valid ? expected.entry : actual.entry,
+           expected.valid ? expected.tier.name() : actual.tier.name()
+           ));
+    end else if (expected.valid && (expected.entry != actual.entry ||
+                 expected.tier != actual.tier || expected.write != actual.write ||
+                 expected.forwarded != actual.forwarded || expected.bank != actual.bank ||
+                 expected.mode != actual.mode ||
+                 (expected.forwarded && expected.source_entry != actual.source_entry))) begin
+      fail($sformatf(
+           "picked entry %0d tier %s, reference entry %0d tier %s",
+           actual.entry,
+           actual.tier.name(),
+           expected.entry,
+           expected.tier.name()
+           ));
+    end
+
+    // Mode and starvation outputs
+    if (mode != model.mode)
+      fail($sformatf("mode %s, reference %s", mode.name(), model.mode.name()));
+    for (int e = 0; e < Entries; e++) begin
+      bit want = model.valid[e] && !model.forwarded[e] &&
+          model.starve[e] >= int'(sched_regs.starve_threshold);
+      if (starve_urgent[e] != want) begin
+        fail($sformatf("starve_urgent[%0d] %0d, reference %0d", e, starve_urgent[e], want));
+      end
+    end
+
+    // Dispatch register and forward path from last cycle's pick
+    if (be_cmd_valid != (previous_pick.valid && !previous_pick.forwarded)) begin
+      fail($sformatf("be_cmd_valid %0d after pick %0d", be_cmd_valid, previous_pick.valid));
+    end else if (be_cmd_valid) begin
+      int e = previous_pick.entry;
+      int want_tag = previous_pick.write ? 0 : (int'(Subch) << RobLineWidth) | entry_tag[e];
+      if (be_cmd.write != previous_pick.write || be_cmd.dram != model.dram[e] ||
+          int'(be_cmd.tag) != want_tag || be_cmd.last_to_bank != previous_last_to_bank ||
+          be_cmd.urgent != (previous_pick.tier == TierUrgent) || be_cmd.data != wbuf_rd_data ||
+          be_cmd.mask != wbuf_rd_mask) begin
+        fail($sformatf("back-end command for entry %0d carries the wrong fields", e));
+      end
+    end
+    if (fwd_valid != (previous_pick.valid && previous_pick.forwarded)) begin
+      fail($sformatf("fwd_valid %0d after pick %0d", fwd_valid, previous_pick.valid));
+    end else if (fwd_valid && (int'(fwd_line) != entry_tag[previous_pick.entry] ||
+                               fwd_data != wbuf_rd_data)) begin
+      fail("forward line or data wrong");
+    end
+    if (pick_evt.valid != previous_pick.valid || (previous_pick.valid &&
+        (int'(pick_evt.entry) != previous_pick.entry || pick_evt.tier != previous_pick.tier ||
+         pick_evt.forwarded != previous_pick.forwarded || pick_evt.mode != previous_pick.mode))) begin
+      fail("pick event does not mirror the last pick");
+    end
+
+    // Empty: no entry, none arriving, every forward credit home
+    alloc_pending = alloc.valid && !alloc.merged;
+    if (empty != (!model.any_valid() && !alloc_pending &&
+                  model.fwd_credits == int'(Cfg.fwd_buffer_lines))) begin
+      fail($sformatf("empty %0d disagrees", empty));
+    end
+
+    // Advance with the design's pick so that the stand-ins stay in step
+    seen_pick          = actual;
+    seen_cycle         = cycle;
+    seen_mode          = mode;
+    seen_be_cmd_valid  = be_cmd_valid;
+    seen_fwd_valid     = fwd_valid;
+    seen_starve_urgent = starve_urgent;
+    model.advance(cycle, in, seen_pick);
+    previous_pick = seen_pick;
+    previous_last_to_bank = pick_last_to_bank;
+    if (traffic_on && seen_pick.valid) begin
+      tier_picks[seen_pick.tier]++;
+      if (seen_pick.forwarded) forward_picks++;
+      if (seen_pick.write) write_picks_total++;
+    end
+    if (traffic_on && model.mode != seen_mode) mode_switches++;
+    if (traffic_on && model.be_credits == 0) credit_stalls++;
+    if (seen_pick.valid) begin
+      in_use[seen_pick.entry] = 0;
+      entry_pick_cycle[seen_pick.entry] = cycle;
+      total_picks++;
+    end
+    if (alloc_pending) begin
+      entry_tag[alloc.entry] = int'(alloc.rob_line);
+    end
+  endtask
+
+  // Sticky per-entry state that changes now and then
+  task automatic churn_entry_state();
+    for (int e = 0; e < Entries; e++) begin
+      if (chance(flip_rate)) blocked[e] <= chance(25);
+      if (chance(flip_rate)) pinned[e] <= chance(8);
+      if (chance(flip_rate)) merge_pending[e] <= chance(8);
+      if (chance(flip_rate)) data_complete[e] <= chance(75);
+      if (chance(flip_rate)) entry_bank_ready[e] <= chance(65);
+      if (chance(flip_rate)) entry_row_hit[e] <= chance(40);
+      if (chance(flip_rate)) qos_urgent[e] <= chance(3);
+      complete_now[e] <= chance(5);
+    end
+    if (chance(flip_rate)) raw_blocked_reads <= (EntryWidth + 1)'($urandom_range(12));
+  endtask
+
+  // Make every entry pickable so that the pool empties
+  task automatic open_everything();
+    blocked           <= '0;
+    pinned            <= '0;
+    merge_pending     <= '0;
+    data_complete     <= '1;
+    complete_now      <= '0;
+    entry_bank_ready  <= '1;
+    qos_urgent        <= '0;
+    raw_blocked_reads <= '0;
+  endtask
+
+  // Present one allocation for the next cycle
+  task automatic allocate(int e, bit write, bit forwarded, int target, class_e cls, int bank);
+    alloc_t next;
+    next           = '0;
+    next.valid     = 1'b1;
+    next.entry     = entry_t'(e);
+    next.req.write = write;
+    next.req.cls   = cls;
+    next.req.dram  = address_in_bank(bank);
+    next.req.line  = line_addr_t'({$urandom, $urandom});
+    next.rob_line  = rob_line_t'($urandom);
+    next.forwarded = forwarded;
+    next.target    = entry_t'(target);
+    alloc <= next;
+    in_use[e]            = 1;
+    entry_is_write[e]    = write;
+    entry_bank[e]        = bank;
+    entry_alloc_cycle[e] = cycle + 1;
+  endtask
+
+  // Drive next cycle's inputs
+  task automatic drive_next();
+    alloc_t idle;
+    idle = '0;
+    alloc <= idle;
+
+    // Occasionally present a merged allocation, which makes no entry
+    if (traffic_on && !drain && chance(2)) begin
+      idle.valid  = 1'b1;
+      idle.merged = 1'b1;
+      idle.entry  = entry_t'($urandom);
+      alloc <= idle;
+    end
+
+    if (directed_alloc) begin
+      int e = free_entry();
+      directed_alloc = 0;
+      if (e < 0) begin
+        fail("no free entry for the directed allocation");
+      end else begin
+        allocate(e, directed_write, 0, 0, ClassBe, directed_bank);
+        blocked[e]          <= directed_blocked;
+        pinned[e]           <= 1'b0;
+        merge_pending[e]    <= 1'b0;
+        data_complete[e]    <= 1'b1;
+        entry_bank_ready[e] <= directed_ready;
+        entry_row_hit[e]    <= directed_hit;
+        qos_urgent[e]       <= directed_qos;
+        directed_entry = e;
+      end
+    end else if (traffic_on && !drain && chance(alloc_rate)) begin
+      int e = free_entry();
+      if (e >= 0) begin
+        bit     write = chance(write_share);
+        bit     forwarded = 0;
+        int     target = 0;
+        class_e cls = write ? ClassWr : (chance(50) ? ClassRt : ClassBe);
+        if (chance(coherent_share)) cls = ClassCoh;
+        if (!write && chance(forward_share)) begin
+          target = any_write_entry();
+          if (target >= 0) forwarded = 1;
+          else target = 0;
+        end
+        allocate(e, write, forwarded, target, cls, $urandom_range(bank_span - 1));
+      end
+    end
+
+    // Back end: one credit pulse a cycle, back after a random latency
+    if (seen_be_cmd_valid) credit_due.push_back(cycle + 1 + $urandom_range(be_latency_max));
+    credit_due.sort();
+    be_cmd_credit <= stray_pulses;
+    if (!stray_pulses && credit_due.size() > 0 && credit_due[0] <= cycle + 1) begin
+      void'(credit_due.pop_front());
+      be_cmd_credit <= 1'b1;
+    end
+
+    // Forward buffer drains a line every few cycles
+    if (seen_fwd_valid) fwd_due.push_back(cycle + 1 + $urandom_range(5));
+    fwd_due.sort();
+    fwd_credit_return <= 1'b0;
+    if (fwd_due.size() > 0 && fwd_due[0] <= cycle + 1) begin
+      void'(fwd_due.pop_front());
+      fwd_credit_return <= 1'b1;
+    end
+
+    wbuf_rd_data      <= {16{$urandom}};
+    wbuf_rd_mask      <= {$urandom, $urandom};
+    pick_last_to_bank <= chance(30);
+  endtask
+
+  // One clock: check at the falling edge, drive at the rising edge
+  task automatic step();
+    @(negedge clk);
+    check_cycle();
+    @(posedge clk);
+    drive_next();
+    cycle++;
+  endtask
+
+  // Change the fields at the clock edge, never between the edge and the check
+  task automatic set_regs(sched_regs_t regs);
+    sched_regs <= regs;
+    model.regs = regs;
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    alloc <= '0;
+    be_open <= 1'b0;
+    be_cmd_credit <= 1'b0;
+    fwd_credit_return <= 1'b0;
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1'b1;
+    model.reset();
+    for (int e = 0; e < Entries; e++) in_use[e] = 0;
+    credit_due.delete();
+    fwd_due.delete();
+    previous_pick.valid = 0;
+  endtask
+
+  // Empty the pool with everything pickable
+  task automatic drain_pool(int limit);
+    int waited = 0;
+    drain = 1;
+    open_everything();
+    while ((model.any_valid() || model.fwd_credits != int'(Cfg.fwd_buffer_lines) ||
+            credit_due.size() > 0) && waited < limit) begin
+      step();
+      open_everything();
+      waited++;
+    end
+    if (waited >= limit) fail("pool did not drain");
+    drain = 0;
+  endtask
+
+  // Random traffic against the reference
+  task automatic random_phase(int cycles);
+    sched_regs_t regs;
+    regs.write_high       = 7'($urandom_range(6, 40));
+    regs.write_low        = 7'($urandom_range(0, 6));
+    regs.min_batch        = 7'($urandom_range(1, 12));
+    regs.mode_timeout     = 10'($urandom_range(8, 200));
+    regs.bank_gap         = 4'($urandom_range(0, 6));
+    regs.starve_threshold = 8'($urandom_range(2, 24));
+    regs.wait_limit       = 12'($urandom_range(20, 400));
+    set_regs(regs);
+    $display(
+        "sched_tb: random phase, %0d cycles, high %0d low %0d batch %0d timeout %0d gap %0d starve %0d wait %0d",
+        cycles, regs.write_high, regs.write_low, regs.min_batch, regs.mode_timeout, regs.bank_gap,
+        regs.starve_threshold, regs.wait_limit);
+    traffic_on     = 1;
+    alloc_rate     = 60;
+    write_share    = 40;
+    forward_share  = 15;
+    coherent_share = 10;
+    flip_rate      = 10;
+    bank_span      = $urandom_range(4, 64);
+    be_latency_max = 24;
+    repeat (cycles) begin
+      step();
+      churn_entry_state();
+    end
+    traffic_on = 0;
+    fallback_total += model.fallbacks;
+    $display("sched_tb: random picks by tier urgent %0d coherent %0d hit %0d rest %0d",
+             tier_picks[TierUrgent], tier_picks[TierCoh], tier_picks[TierHit],
+             tier_picks[TierRest]);
+    $display(
+        "sched_tb: %0d forwarded, %0d writes, %0d mode switches, %0d cycles without a back-end credit, %0d picks from a lower tier",
+        forward_picks, write_picks_total, mode_switches, credit_stalls, fallback_total);
+    drain_pool(2000);
+  endtask
+
+  // Sustained picks with 64 entries of distinct banks ready
+  task automatic throughput_phase();
+    sched_regs_t regs;
+    int          picks_before;
+    int          measured = 2000;
+    real         rate;
+    regs = sched_regs_default();
+    set_regs(regs);
+    be_latency_max = 10;
+    $display("sched_tb: throughput phase, 64 entries of distinct banks");
+
+    // Fill the pool with reads on closed banks, one bank each, then open them all
+    open_everything();
+    entry_row_hit <= '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      directed_alloc = 1;
+      directed_bank = bank;
+      directed_write = 0;
+      directed_hit = chance(50);
+      directed_ready = 0;
+      directed_blocked = 0;
+      directed_qos = 0;
+      step();
+    end
+    entry_bank_ready <= '1;
+
+    // Refill each freed entry with its own bank
+    for (int i = 0; i < 200 + measured; i++) begin
+      if (i == 200) picks_before = total_picks;
+      if (previous_pick.valid) begin
+        directed_alloc = 1;
+        directed_bank = previous_pick.bank;
+        directed_write = 0;
+        directed_hit = chance(50);
+        directed_ready = 1;
+        directed_blocked = 0;
+        directed_qos = 0;
+      end
+      step();
+    end
+    rate = real'(total_picks - picks_before) / real'(measured);
+    $display("sched_tb: throughput %0.4f picks per cycle over %0d cycles", rate, measured);
+    if (rate < 0.97) fail($sformatf("throughput %0.4f below 0.97", rate));
+    drain_pool(500);
+  endtask
+
+  // Allocate one entry now and wait for it to be written
+  task automatic add_entry(int bank, bit write, bit hit, bit ready, bit is_blocked, bit qos);
+    directed_alloc   = 1;
+    directed_bank    = bank;
+    directed_write   = write;
+    directed_hit     = hit;
+    directed_ready   = ready;
+    directed_blocked = is_blocked;
+    directed_qos     = qos;
+    step();
+  endtask
+
+  function automatic int count_pending_writes();
+    int count = 0;
+    for (int e = 0; e < Entries; e++) if (in_use[e] && entry_is_write[e]) count++;
+    return count;
+  endfunction
+
+  // Watermarks, minimum batch and both timeouts
+  task automatic mode_phase();
+    sched_regs_t regs;
+    int          write_entries[$];
+    int          read_entries [$];
+    int          write_picks;
+    int          waited;
+    int          visible;
+    bit          switched;
+    longint      left_at;
+    regs                  = sched_regs_default();
+    regs.write_high       = 7'd8;
+    regs.write_low        = 7'd8;
+    regs.min_batch        = 7'd4;
+    regs.mode_timeout     = 10'd40;
+    regs.bank_gap         = 4'd0;
+    regs.starve_threshold = 8'd255;
+    regs.wait_limit       = 12'd4095;
+    set_regs(regs);
+    be_latency_max = 6;
+    $display("sched_tb: mode phase, high 8 low 8 batch 4 timeout 40");
+
+    // Reads wait on closed banks, so a read stays pending throughout
+    open_everything();
+    for (int i = 0; i < 4; i++) begin
+      add_entry(40 + i, 0, 0, 0, 0, 0);
+      read_entries.push_back(directed_entry);
+    end
+
+    // Add complete writes to closed banks; write mode must begin at exactly 8
+    switched = 0;
+    for (int i = 0; i < 12; i++) begin
+      if (i < 10) begin
+        add_entry(i, 1, 0, 0, 0, 0);
+        write_entries.push_back(directed_entry);
+      end else begin
+        step();
+      end
+      if (seen_mode == ModeWrite && !switched) begin
+        switched = 1;
+        visible  = 0;
+        foreach (write_entries[j]) begin
+          if (entry_alloc_cycle[write_entries[j]] < seen_cycle) visible++;
+        end
+        if (visible != 8) fail($sformatf("write mode began with %0d writes pending", visible));
+        else $display("sched_tb: write mode began with 8 writes pending");
+      end
+    end
+    if (!switched) fail("write mode did not begin at the high watermark");
+
+    // Open the write banks: the low watermark is met after two picks, the batch after four
+    foreach (write_entries[i]) entry_bank_ready[write_entries[i]] <= 1'b1;
+    write_picks = 0;
+    waited = 0;
+    while (seen_mode == ModeWrite && waited < 50) begin
+      step();
+      if (seen_pick.valid && seen_pick.write && seen_pick.mode == ModeWrite) write_picks++;
+      waited++;
+    end
+    if (write_picks < 4 || write_picks > 5) begin
+      fail($sformatf("write mode ended after %0d write picks, minimum batch is 4", write_picks));
+    end else begin
+      $display("sched_tb: write mode ended after %0d write picks", write_picks);
+    end
+    left_at = seen_cycle;
+
+    // The remaining writes wait in read mode until the timeout
+    regs.min_batch = 7'd20;
+    set_regs(regs);
+    waited = 0;
+    while (seen_mode == ModeRead && waited < 100) begin
+      step();
+      if (seen_pick.valid && seen_pick.write && seen_cycle > left_at + 2) begin
+        fail("write picked in read mode while a read was pending");
+      end
+      waited++;
+    end
+    if (seen_cycle - left_at < 40 || seen_cycle - left_at > 44) begin
+      fail($sformatf(
+           "write mode restarted %0d cycles after the waiting began, timeout is 40",
+           seen_cycle - left_at
+           ));
+    end else begin
+      $display("sched_tb: write timeout switched after %0d cycles", seen_cycle - left_at);
+    end
+
+    // With no write left and a read pending, write mode ends below the minimum batch
+    waited = 0;
+    while (count_pending_writes() > 0 && waited < 50) begin
+      step();
+      waited++;
+    end
+    repeat (3) step();
+    if (seen_mode != ModeRead) fail("write mode held with no write and a read pending");
+    else $display("sched_tb: write mode ended with no write left, below the minimum batch");
+
+    // A stream of writes in write mode: the waiting reads end it after the timeout
+    regs.min_batch = 7'd4;
+    regs.write_low = 7'd0;
+    set_regs(regs);
+    for (int i = 0; i < 9; i++) add_entry(i, 1, 0, 1, 0, 0);
+    waited = 0;
+    while (seen_mode != ModeWrite && waited < 20) begin
+      step();
+      waited++;
+    end
+    left_at = seen_cycle;
+    foreach (read_entries[i]) entry_bank_ready[read_entries[i]] <= 1'b1;
+    waited = 0;
+    while (seen_mode == ModeWrite && waited < 100) begin
+      if (count_pending_writes() < 4) add_entry($urandom_range(0, 31), 1, 0, 1, 0, 0);
+      else step();
+      waited++;
+    end
+    if (seen_cycle - left_at < 40 || seen_cycle - left_at > 44) begin
+      fail($sformatf(
+           "read timeout ended write mode after %0d cycles, timeout is 40", seen_cycle - left_at));
+    end else begin
+      $display("sched_tb: read timeout switched after %0d cycles", seen_cycle - left_at);
+    end
+    drain_pool(500);
+  endtask
+
+  // Starvation threshold, the row-hit block and its exception
+  task automatic starvation_phase();
+    sched_regs_t regs;
+    int          starved;
+    int          urgent_entries  [$];
+    int          bypasses;
+    int          hits_after;
+    int          waited;
+    longint      threshold_cycle;
+    longint      opened_at;
+    bit          starved_picked;
+    regs                  = sched_regs_default();
+    regs.bank_gap         = 4'd1;
+    regs.starve_threshold = 8'd4;
+    regs.wait_limit       = 12'd4095;
+    regs.write_high       = 7'd127;
+    set_regs(regs);
+    be_latency_max = 6;
+    $display("sched_tb: starvation phase, threshold 4, bank 5");
+
+    open_everything();
+
+    // Older urgent entries on closed banks, to hold the urgent tier later
+    for (int i = 0; i < 8; i++) begin
+      add_entry(20 + i, 0, 0, 0, 0, 1);
+      urgent_entries.push_back(directed_entry);
+    end
+
+    // A row miss in bank 5 that cannot go because it is hazard-blocked
+    add_entry(5, 0, 0, 1, 1, 0);
+    starved = directed_entry;
+
+    // Younger row hits to bank 5 pass it and keep going after it turns urgent
+    bypasses = 0;
+    hits_after = 0;
+    threshold_cycle = -1;
+    waited = 0;
+    while (bypasses < 16 && waited < 400) begin
+      if (count_bank_entries(5, starved) < 3) add_entry(5, 0, 1, 1, 0, 0);
+      else step();
+      if (seen_pick.valid && seen_pick.bank == 5) begin
+        if (seen_pick.entry == starved) fail("blocked entry was picked");
+        bypasses++;
+        if (bypasses == 4) threshold_cycle = seen_cycle;
+        if (threshold_cycle >= 0 && seen_cycle > threshold_cycle + 4) hits_after++;
+      end
+      waited++;
+    end
+    if (!seen_starve_urgent[starved]) fail("entry did not turn urgent at the threshold");
+    if (hits_after < 4) begin
+      fail($sformatf("only %0d row hits went while the urgent entry could not go", hits_after));
+    end else begin
+      $display("sched_tb: %0d row hits passed an urgent entry that could not go", hits_after);
+    end
+
+    // Unblock it while older urgent entries hold the tier: row hits of bank 5 must stop
+    blocked[starved] <= 1'b0;
+    foreach (urgent_entries[i]) entry_bank_ready[urgent_entries[i]] <= 1'b1;
+    opened_at = cycle;
+    starved_picked = 0;
+    waited = 0;
+    while (!starved_picked && waited < 100) begin
+      if (count_bank_entries(5, starved) < 3) add_entry(5, 0, 1, 1, 0, 0);
+      else step();
+      if (seen_pick.valid) begin
+        if (seen_pick.entry == starved) begin
+          starved_picked = 1;
+          if (seen_pick.tier != TierUrgent) fail("starved entry not picked as urgent");
+        end else if (seen_pick.bank == 5 && seen_cycle >= opened_at + 2) begin
+          fail("row hit of bank 5 picked while an urgent entry of bank 5 could go");
+        end
+      end
+      waited++;
+    end
+    if (!starved_picked) begin
+      fail("starved entry was never picked");
+    end else begin
+      $display(
+          "sched_tb: starved entry picked as urgent %0d cycles after it could go, no row hit of its bank between",
+          seen_cycle - opened_at);
+    end
+    foreach (urgent_entries[i]) begin
+      if (in_use[urgent_entries[i]]) fail("starved entry went ahead of an older urgent entry");
+    end
+    drain_pool(500);
+  endtask
+
+  function automatic int count_bank_entries(int bank, int except);
+    int count = 0;
+    for (int e = 0; e < Entries; e++)
+    if (in_use[e] && e != except && entry_bank[e] == bank) count++;
+    return count;
+  endfunction
+
+  // A row miss among row hits of other banks turns urgent at the wait limit
+  task automatic wait_phase();
+    sched_regs_t regs;
+    int          missed;
+    int          waited;
+    longint      delay;
+    regs                  = sched_regs_default();
+    regs.bank_gap         = 4'd1;
+    regs.starve_threshold = 8'd255;
+    regs.wait_limit       = 12'd40;
+    set_regs(regs);
+    be_latency_max = 6;
+    $display("sched_tb: wait phase, limit 40, row miss in bank 9 against hits in banks 0 to 7");
+
+    open_everything();
+    // Build up the row hits on closed banks, then open them as the row miss arrives
+    for (int i = 0; i < 16; i++) add_entry(i % 8, 0, 1, 0, 0, 0);
+    entry_bank_ready <= '1;
+    add_entry(9, 0, 0, 1, 0, 0);
+    missed = directed_entry;
+    waited = 0;
+    while (in_use[missed] && waited < 200) begin
+      if (count_busy_entries(missed) < 16) add_entry($urandom_range(0, 7), 0, 1, 1, 0, 0);
+      else step();
+      waited++;
+    end
+    delay = entry_pick_cycle[missed] - entry_alloc_cycle[missed];
+    if (in_use[missed]) begin
+      fail("row miss never picked");
+    end else if (delay < 40 || delay > 48) begin
+      fail($sformatf("row miss picked %0d cycles after allocation, limit 40", delay));
+    end else begin
+      $display("sched_tb: row miss picked %0d cycles after allocation (limit 40), tier %s", delay,
+               previous_pick.tier.name());
+      if (previous_pick.tier != TierUrgent) fail("row miss not picked as urgent");
+    end
+    drain_pool(500);
+  endtask
+
+  function automatic int count_busy_entries(int except);
+    int count = 0;
+    for (int e = 0; e < Entries; e++) if (in_use[e] && e != except) count++;
+    return count;
+  endfunction
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("sched_tb: start");
+    model = new(Cfg, sched_regs_default());
+    sched_regs = sched_regs_default();
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    traffic_on = 0;
+    drain = 0;
+    directed_alloc = 0;
+    total_picks = 0;
+    alloc = '0;
+    wbuf_rd_data = '0;
+    wbuf_rd_mask = '0;
+    pick_last_to_bank = 0;
+    raw_blocked_reads = '0;
+    open_everything();
+    entry_row_hit <= '0;
+    stray_pulses = 0;
+    apply_reset();
+    @(posedge clk);
+
+    // Credit pulses before the back end opens must be ignored
+    stray_pulses = 1;
+    repeat (5) step();
+    stray_pulses = 0;
+    be_open <= 1'b1;
+
+    random_phase(6000);
+    throughput_phase();
+    mode_phase();
+    starvation_phase();
+    wait_phase();
+
+    // Reset in mid-traffic, then run on
+    $display("sched_tb: reset under traffic");
+    traffic_on = 1;
+    repeat (300) begin
+      step();
+      churn_entry_state();
+    end
+    traffic_on = 0;
+    apply_reset();
+    step();
+    be_open <= 1'b1;
+    random_phase(3000);
+
+    $display("sched_tb: %0d cycles, %0d picks, %0d checks", cycle, total_picks, checks);
+    if (errors == 0) begin
+      $display("sched_tb: 1 passed, 0 failed");
+    end else begin
+      $display("sched_tb: 0 passed, 1 failed (%0d errors)", errors);
+      $error("sched_tb failed");
+    end
+    $finish;
+  end
+
+endmodule

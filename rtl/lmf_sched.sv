@@ -1,0 +1,507 @@
+// Scheduler
+
+module lmf_sched
+  import lmf_pkg::*;
+#(
+    parameter lmf_cfg_t Cfg = LmfCfgDefault,
+    parameter int unsigned Subch = 0,
+    parameter type alloc_t = lmf_pkg::alloc_t,
+    parameter type pick_t = lmf_pkg::pick_t,
+    parameter type be_cmd_t = lmf_pkg::be_cmd_t
+) (
+    input logic clk,
+    // The assertions use the asynchronous reset as their disable condition.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input sched_regs_t sched_regs,
+
+    // New entries
+    input alloc_t alloc,
+
+    // Entry state from the other units
+    input logic [PoolEntries-1:0] blocked,
+    input logic [PoolEntries-1:0] pinned,
+    input logic [PoolEntries-1:0] merge_pending,
+    input logic [PoolEntries-1:0] data_complete,
+    input logic [PoolEntries-1:0] complete_now,
+    input logic [PoolEntries-1:0] entry_bank_ready,
+    input logic [PoolEntries-1:0] entry_row_hit,
+    input logic [PoolEntries-1:0] qos_urgent,
+    input logic [EntryWidth:0]    raw_blocked_reads,
+
+    // Credits
+    input logic be_open,
+    input logic be_cmd_credit,
+    input logic fwd_credit_return,
+
+    // Pick
+    output pick_t                   pick_now,
+    output pick_t                   pick,
+    input  logic                    pick_last_to_bank,
+    output logic  [PoolEntries-1:0] starve_urgent,
+
+    // Dispatch, data from the write buffer one cycle after select
+    input  line_data_t wbuf_rd_data,
+    input  line_mask_t wbuf_rd_mask,
+    output logic       be_cmd_valid,
+    output be_cmd_t    be_cmd,
+    output logic       fwd_valid,
+    output rob_line_t  fwd_line,
+    output line_data_t fwd_data,
+
+    // Status
+    output pick_evt_t pick_evt,
+    output mode_e     mode,
+    output logic      empty
+);
+
+  localparam int unsigned NumTiers = 4;
+  localparam int unsigned CreditWidth = 8;
+  localparam int unsigned GapWidth = 4;
+
+  // Entry payload
+  logic       [PoolEntries-1:0]                  entry_valid;
+  dram_addr_t [PoolEntries-1:0]                  entry_dram;
+  logic       [PoolEntries-1:0]                  entry_write;
+  class_e     [PoolEntries-1:0]                  entry_class;
+  rob_line_t  [PoolEntries-1:0]                  entry_rob_line;
+  logic       [PoolEntries-1:0]                  entry_forwarded;
+  entry_t     [PoolEntries-1:0]                  entry_source;
+  bank_t      [PoolEntries-1:0]                  entry_bank;
+
+  // Same, with the entry being allocated this cycle
+  logic       [PoolEntries-1:0]                  alloc_hit;
+  logic       [PoolEntries-1:0]                  now_valid;
+  logic       [PoolEntries-1:0]                  now_write;
+  logic       [PoolEntries-1:0]                  now_forwarded;
+  class_e     [PoolEntries-1:0]                  now_class;
+  bank_t      [PoolEntries-1:0]                  now_bank;
+
+  logic                                          alloc_new;
+  logic                                          alloc_forwarded;
+  logic       [PoolEntries-1:0][PoolEntries-1:0] older;
+  logic       [PoolEntries-1:0]                  starve_count_urgent;
+  logic       [PoolEntries-1:0]                  wait_urgent;
+  logic       [PoolEntries-1:0]                  pickable_write;
+  logic                                          read_pending;
+  logic                                          write_pending;
+  logic       [PoolEntries-1:0]                  eligible;
+  logic       [PoolEntries-1:0]                  qualified;
+  tier_e      [PoolEntries-1:0]                  qualified_tier;
+
+  logic       [   NumBanks-1:0][   GapWidth-1:0] gap_left;
+  logic                                          gap_start;
+  logic       [   NumBanks-1:0]                  bank_busy_next;
+  logic       [PoolEntries-1:0]                  gap_block;
+  logic       [   NumTiers-1:0][PoolEntries-1:0] tier_next;
+  logic       [   NumTiers-1:0][PoolEntries-1:0] tier_candidates;
+
+  logic       [CreditWidth-1:0]                  be_credits;
+  logic       [CreditWidth-1:0]                  fwd_credits;
+  logic                                          be_opened;
+  logic                                          be_credit_ok;
+  logic                                          fwd_credit_ok;
+  logic       [PoolEntries-1:0]                  last_bank_block;
+  logic       [PoolEntries-1:0]                  live;
+  logic       [   NumTiers-1:0][PoolEntries-1:0] masked;
+  logic       [   NumTiers-1:0]                  tier_found;
+  tier_e                                         win_tier;
+  logic       [PoolEntries-1:0]                  candidates;
+  logic       [PoolEntries-1:0]                  winner;
+
+  entry_t                                        win_entry;
+  dram_addr_t                                    win_dram;
+  logic                                          win_write;
+  logic                                          win_forwarded;
+  entry_t                                        win_source;
+  rob_line_t                                     win_rob_line;
+  logic                                          spend_be;
+  logic                                          spend_fwd;
+
+  logic                                          cmd_write;
+  dram_addr_t                                    cmd_dram;
+  rob_tag_t                                      cmd_tag;
+  logic                                          cmd_last_to_bank;
+  logic                                          cmd_urgent;
+
+  // Allocation
+  assign alloc_forwarded = Cfg.fwd_en && alloc.forwarded;
+  assign alloc_new = alloc.valid && !alloc.merged;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      alloc_hit[entry] = alloc_new && alloc.entry == entry_t'(entry);
+    end
+  end
+
+  // Write the payload at the allocation edge
+  always_ff @(posedge clk) begin
+    if (alloc_new) begin
+      entry_dram[alloc.entry]      <= alloc.req.dram;
+      entry_write[alloc.entry]     <= alloc.req.write;
+      entry_class[alloc.entry]     <= alloc.req.cls;
+      entry_rob_line[alloc.entry]  <= alloc.rob_line;
+      entry_forwarded[alloc.entry] <= alloc_forwarded;
+      entry_source[alloc.entry]    <= alloc.target;
+    end
+  end
+
+  // Keep the valid bits, cleared at the pick edge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= '0;
+    end else begin
+      entry_valid <= (entry_valid & ~winner) | alloc_hit;
+    end
+  end
+
+  // Bypass the allocation into this cycle's view
+  always_comb begin
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      entry_bank[entry] = bank_of(entry_dram[entry]);
+      now_valid[entry]  = entry_valid[entry] || alloc_hit[entry];
+      if (alloc_hit[entry]) begin
+        now_write[entry]     = alloc.req.write;
+        now_forwarded[entry] = alloc_forwarded;
+        now_class[entry]     = alloc.req.cls;
+        now_bank[entry]      = bank_of(alloc.req.dram);
+      end else begin
+        now_write[entry]     = entry_write[entry];
+        now_forwarded[entry] = entry_forwarded[entry];
+        now_class[entry]     = entry_class[entry];
+        now_bank[entry]      = entry_bank[entry];
+      end
+    end
+  end
+
+  // Age order
+  lmf_sched_age u_age (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(alloc_new),
+      .alloc_entry(alloc.entry),
+      .entry_valid(entry_valid),
+      .older      (older)
+  );
+
+  // Starvation and wait counters
+  lmf_sched_count u_count (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .starve_threshold(sched_regs.starve_threshold),
+      .wait_limit      (sched_regs.wait_limit),
+      .entry_valid     (entry_valid),
+      .entry_bank      (entry_bank),
+      .entry_forwarded (entry_forwarded),
+      .older           (older),
+      .eligible        (eligible),
+      .winner          (winner),
+      .bank_picked     (gap_start),
+      .bank_pick_entry (pick.entry),
+      .bank_pick_bank  (pick.bank),
+      .starve_urgent   (starve_count_urgent),
+      .wait_urgent     (wait_urgent)
+  );
+
+  assign starve_urgent = starve_count_urgent & entry_valid & ~entry_forwarded;
+
+  // Qualify
+  lmf_sched_qualify u_qualify (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mode            (mode),
+      .entry_valid     (now_valid),
+      .entry_write     (now_write),
+      .entry_forwarded (now_forwarded),
+      .entry_class     (now_class),
+      .entry_bank      (now_bank),
+      .blocked         (blocked),
+      .pinned          (pinned),
+      .merge_pending   (merge_pending),
+      .data_complete   (data_complete),
+      .complete_now    (complete_now),
+      .entry_bank_ready(entry_bank_ready),
+      .entry_row_hit   (entry_row_hit),
+      .qos_urgent      (qos_urgent),
+      .starve_urgent   (starve_count_urgent),
+      .wait_urgent     (wait_urgent),
+      .pickable_write  (pickable_write),
+      .read_pending    (read_pending),
+      .write_pending   (write_pending),
+      .eligible        (eligible),
+      .qualified       (qualified),
+      .qualified_tier  (qualified_tier)
+  );
+
+  // Read and write modes
+  lmf_sched_mode u_mode (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_high       (sched_regs.write_high),
+      .write_low        (sched_regs.write_low),
+      .min_batch        (sched_regs.min_batch),
+      .mode_timeout     (sched_regs.mode_timeout),
+      .pickable_write   (pickable_write),
+      .read_pending     (read_pending),
+      .write_pending    (write_pending),
+      .raw_blocked_reads(raw_blocked_reads),
+      .write_picked     (spend_be && win_write),
+      .read_picked      (spend_be && !win_write),
+      .mode             (mode)
+  );
+
+  // Track the banks of recent picks
+  assign gap_start = pick.valid && !pick.forwarded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_left <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (gap_start && pick.bank == bank_t'(bank)) begin
+          gap_left[bank] <= sched_regs.bank_gap == '0 ? '0 : sched_regs.bank_gap - 1'b1;
+        end else if (gap_left[bank] != '0) begin
+          gap_left[bank] <= gap_left[bank] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Mark the banks still closed to the next select. The last pick's bank is compared in the
+  // select cycle itself.
+  always_comb begin
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      bank_busy_next[bank] = gap_left[bank] > GapWidth'(1) ||
+          (gap_start && pick.bank == bank_t'(bank) && sched_regs.bank_gap > GapWidth'(1));
+    end
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      gap_block[entry] = !entry_forwarded[entry] && bank_busy_next[entry_bank[entry]];
+    end
+  end
+
+  // Split the qualified entries by tier. The valid bits drop at the pick edge, so they also
+  // remove the entries picked since qualification.
+  always_comb begin
+    for (int unsigned tier = 0; tier < NumTiers; tier++) begin
+      for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+        tier_next[tier][entry] = qualified[entry] && qualified_tier[entry] == tier_e'(tier) &&
+            entry_valid[entry] && !gap_block[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tier_candidates <= '0;
+    end else begin
+      tier_candidates <= tier_next;
+    end
+  end
+
+  // Mask with the live state
+  assign be_credit_ok  = be_credits != '0;
+  assign fwd_credit_ok = fwd_credits != '0;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      last_bank_block[entry] = gap_start && sched_regs.bank_gap != '0 &&
+          entry_bank[entry] == pick.bank;
+      if (entry_forwarded[entry]) begin
+        live[entry] = fwd_credit_ok;
+      end else begin
+        live[entry] = be_credit_ok && !last_bank_block[entry];
+      end
+      live[entry] = live[entry] && entry_valid[entry] && !pinned[entry] &&
+          (!entry_write[entry] || ((data_complete[entry] || complete_now[entry]) &&
+          (!merge_pending[entry] || complete_now[entry])));
+    end
+    for (int unsigned tier = 0; tier < NumTiers; tier++) begin
+      masked[tier] = tier_candidates[tier] & live;
+      tier_found[tier] = |masked[tier];
+    end
+  end
+
+  // Take the first tier with a candidate left, falling through an emptied one
+  always_comb begin
+    win_tier   = TierRest;
+    candidates = masked[TierRest];
+    for (int tier = NumTiers - 2; tier >= 0; tier--) begin
+      if (tier_found[tier]) begin
+        win_tier   = tier_e'(tier);
+        candidates = masked[tier];
+      end
+    end
+  end
+
+  // Find the oldest candidate
+  always_comb begin
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      winner[entry] = candidates[entry] && !(|(candidates & older[entry]));
+    end
+  end
+
+  // Mux the winner's payload
+  always_comb begin
+    win_entry     = '0;
+    win_dram      = '0;
+    win_write     = 1'b0;
+    win_forwarded = 1'b0;
+    win_source    = '0;
+    win_rob_line  = '0;
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      if (winner[entry]) begin
+        win_entry     = win_entry | entry_t'(entry);
+        win_dram      = win_dram | entry_dram[entry];
+        win_write     = win_write | entry_write[entry];
+        win_forwarded = win_forwarded | entry_forwarded[entry];
+        win_source    = win_source | entry_source[entry];
+        win_rob_line  = win_rob_line | entry_rob_line[entry];
+      end
+    end
+  end
+
+  always_comb begin
+    pick_now              = '0;
+    pick_now.valid        = |tier_found;
+    pick_now.entry        = win_entry;
+    pick_now.write        = win_write;
+    pick_now.forwarded    = win_forwarded;
+    pick_now.source_entry = win_source;
+    pick_now.bank         = bank_of(win_dram);
+    pick_now.tier         = win_tier;
+    pick_now.mode         = mode;
+  end
+
+  assign spend_be  = pick_now.valid && !win_forwarded;
+  assign spend_fwd = pick_now.valid && win_forwarded;
+
+  // Register the pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick <= '0;
+    end else begin
+      pick <= pick_now;
+    end
+  end
+
+  always_comb begin
+    pick_evt           = '0;
+    pick_evt.valid     = pick.valid;
+    pick_evt.entry     = pick.entry;
+    pick_evt.tier      = pick.tier;
+    pick_evt.forwarded = pick.forwarded;
+    pick_evt.mode      = pick.mode;
+  end
+
+  // Load the back-end credits when the back end opens. A credit pulse in that cycle is
+  // dropped, because no command of this block can be outstanding yet.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_opened  <= 1'b0;
+      be_credits <= '0;
+    end else if (!be_opened) begin
+      if (be_open) begin
+        be_opened  <= 1'b1;
+        be_credits <= Cfg.be_credits;
+      end
+    end else begin
+      be_credits <= be_credits + CreditWidth'(be_cmd_credit) - CreditWidth'(spend_be);
+    end
+  end
+
+  // Forward credits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_credits <= Cfg.fwd_buffer_lines;
+    end else begin
+      fwd_credits <= fwd_credits + CreditWidth'(fwd_credit_return) - CreditWidth'(spend_fwd);
+    end
+  end
+
+  // Dispatch register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_cmd_valid <= 1'b0;
+      fwd_valid    <= 1'b0;
+    end else begin
+      be_cmd_valid <= spend_be;
+      fwd_valid    <= spend_fwd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spend_be) begin
+      cmd_write        <= win_write;
+      cmd_dram         <= win_dram;
+      cmd_tag          <= win_write ? '0 : rob_tag_t'({Subch[0], win_rob_line});
+      cmd_last_to_bank <= pick_last_to_bank;
+      cmd_urgent       <= win_tier == TierUrgent;
+    end
+    if (spend_fwd) begin
+      fwd_line <= win_rob_line;
+    end
+  end
+
+  always_comb begin
+    be_cmd              = '0;
+    be_cmd.write        = cmd_write;
+    be_cmd.dram         = cmd_dram;
+    be_cmd.tag          = cmd_tag;
+    be_cmd.last_to_bank = cmd_last_to_bank;
+    be_cmd.urgent       = cmd_urgent;
+    be_cmd.data         = wbuf_rd_data;
+    be_cmd.mask         = wbuf_rd_mask;
+  end
+
+  assign fwd_data = wbuf_rd_data;
+
+  // Status
+  assign empty = !(|now_valid) && fwd_credits == Cfg.fwd_buffer_lines;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [PoolEntries-1:0] picked_onehot;
+  assign picked_onehot = PoolEntries'(pick_now.valid) << pick_now.entry;
+
+  pick_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(winner) && winner == picked_onehot)
+  else $error("select picked %b", winner);
+
+  pick_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_now.valid |-> entry_valid[pick_now.entry] &&
+        tier_candidates[pick_now.tier][pick_now.entry] && !pinned[pick_now.entry])
+  else $error("pick of entry %0d that is not valid and eligible", pick_now.entry);
+
+  pick_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_now.valid |-> (pick_now.forwarded ? fwd_credits != '0 : be_credits != '0))
+  else $error("pick of entry %0d without a credit", pick_now.entry);
+
+  pick_write_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_now.valid && pick_now.write |->
+        (data_complete[pick_now.entry] || complete_now[pick_now.entry]) &&
+        (!merge_pending[pick_now.entry] || complete_now[pick_now.entry]))
+  else $error("pick of write entry %0d without its data", pick_now.entry);
+
+  alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_new |-> !entry_valid[alloc.entry])
+  else $error("allocation of entry %0d, which is in use", alloc.entry);
+
+  be_credit_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    be_credits <= Cfg.be_credits && !(be_opened && be_cmd_credit && !spend_be &&
+        be_credits == Cfg.be_credits))
+  else $error("back-end credits out of bounds: %0d", be_credits);
+
+  fwd_credit_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fwd_credits <= Cfg.fwd_buffer_lines && !(fwd_credit_return && !spend_fwd &&
+        fwd_credits == Cfg.fwd_buffer_lines))
+  else $error("forward credits out of bounds: %0d", fwd_credits);
+`endif
+
+endmodule
