@@ -3,6 +3,9 @@ rtl/lmf_rst_sync.sv
 rtl/lmf_fifo.sv
 rtl/lmf_ram_1r1w.sv
 rtl/lmf_addr_map.sv
+rtl/lmf_axi_split.sv
+rtl/lmf_axi_rd.sv
+rtl/lmf_axi_wr.sv
 rtl/lmf_axi_port.sv
 rtl/lmf_admit_class.sv
 rtl/lmf_admit_arb.sv
