@@ -74,6 +74,8 @@ package lmf_pkg;
       w_buffer_beats: 8'd4
   };
 
+  // Used by the min build's top only
+  /* verilator lint_off UNUSEDPARAM */
   localparam lmf_cfg_t LmfCfgMin = '{
       coh_en: 1'b0,
       fwd_en: 1'b0,
@@ -88,6 +90,7 @@ package lmf_pkg;
       r_buffer_lines: 8'd4,
       w_buffer_beats: 8'd4
   };
+  /* verilator lint_on UNUSEDPARAM */
 
   // Scalar types
   typedef logic [LineAddrWidth-1:0] line_addr_t;
@@ -128,7 +131,6 @@ package lmf_pkg;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] BurstWrap = 2'b10;
   localparam logic [1:0] RespOkay = 2'b00;
-  localparam logic [1:0] RespExOkay = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
 
@@ -427,6 +429,24 @@ package lmf_pkg;
   function automatic port_regs_t port_regs_default();
     port_regs_t regs;
     regs.rt_qos_level = '{default: 4'd12};
+    return regs;
+  endfunction
+
+  // QoS regulator fields: bucket rate in 1/256 lines per cycle, burst in lines, tick prescale,
+  // latency limit per class in ticks (0 turns a bucket or a limit off)
+  typedef struct packed {
+    logic [NumAxiPorts-1:0][7:0] rate;
+    logic [NumAxiPorts-1:0][7:0] burst;
+    logic [7:0]                  prescale;
+    logic [NumClasses-1:0][7:0]  latency_limit;
+  } qos_regs_t;
+
+  function automatic qos_regs_t qos_regs_default();
+    qos_regs_t regs;
+    regs.rate = '0;
+    regs.burst = '{default: 8'd16};
+    regs.prescale = 8'd15;
+    regs.latency_limit = '0;
     return regs;
   endfunction
 

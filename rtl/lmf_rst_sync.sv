@@ -4,11 +4,16 @@ module lmf_rst_sync #(
     parameter int unsigned Stages = 2
 ) (
     input  logic clk,
+    /* verilator lint_off SYNCASYNCNET */
+    // The synchronizer's own reset and output are asynchronous by design.
     input  logic rst_n,
     output logic rst_sync_n
+    /* verilator lint_on SYNCASYNCNET */
 );
 
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] chain;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after the chain fills
   always_ff @(posedge clk or negedge rst_n) begin

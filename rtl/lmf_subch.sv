@@ -1,0 +1,248 @@
+// Subchannel pool, hazards, write buffer and scheduler
+
+module lmf_subch
+  import lmf_pkg::*;
+#(
+    parameter lmf_cfg_t Cfg = LmfCfgDefault,
+    parameter int unsigned Subch = 0,
+    parameter type line_req_t = lmf_pkg::line_req_t,
+    parameter type alloc_t = lmf_pkg::alloc_t,
+    parameter type wbuf_wr_t = lmf_pkg::wbuf_wr_t,
+    parameter type be_cmd_t = lmf_pkg::be_cmd_t,
+    parameter type be_evt_t = lmf_pkg::be_evt_t,
+    parameter type pick_t = lmf_pkg::pick_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Programmable fields
+    input admit_regs_t admit_regs,
+    input sched_regs_t sched_regs,
+    input logic [NumAxiPorts-1:0] port_eligible,
+    input logic [PoolEntries-1:0] qos_urgent,
+
+    // Line requests
+    input  logic      [NumAxiPorts-1:0] rd_req_valid,
+    input  line_req_t [NumAxiPorts-1:0] rd_req,
+    output logic      [NumAxiPorts-1:0] rd_req_pop,
+    input  logic      [NumAxiPorts-1:0] wr_req_valid,
+    input  line_req_t [NumAxiPorts-1:0] wr_req,
+    output logic      [NumAxiPorts-1:0] wr_req_pop,
+    input  logic                        coh_req_valid,
+    input  line_req_t                   coh_req,
+    output logic                        coh_req_pop,
+    output alloc_t                      alloc,
+
+    // Write data, AXI ports then the coherent port
+    input  logic     [NumSources-1:0] wbuf_wr_valid,
+    input  wbuf_wr_t [NumSources-1:0] wbuf_wr,
+    output logic     [NumSources-1:0] wbuf_wr_ready,
+
+    // Back end
+    input  logic                   be_open,
+    output logic                   be_cmd_valid,
+    output be_cmd_t                be_cmd,
+    input  logic                   be_cmd_credit,
+    input  logic                   be_evt_valid,
+    input  be_evt_t                be_evt,
+    input  logic    [NumRanks-1:0] be_refresh_busy,
+
+    // ROB
+    input  logic       [1:0] rob_free_valid,
+    input  rob_line_t  [1:0] rob_free_line,
+    output logic             fwd_valid,
+    output rob_line_t        fwd_line,
+    output line_data_t       fwd_data,
+    input  logic             fwd_credit_return,
+
+    // Picks, events and status
+    output pick_t                            pick,
+    output admit_evt_t                       admit_evt,
+    output pick_evt_t                        pick_evt,
+    output logic                             empty,
+    output mode_e                            mode,
+    output logic       [NumClasses-1:0][6:0] class_occupancy
+);
+
+  lookup_t                          lookup;
+  lookup_result_t                   lookup_result;
+  pick_t                            pick_now;
+  logic           [   NumBanks-1:0] bank_axi_full;
+  logic                             pool_empty;
+  logic                             sched_empty;
+  logic                             pick_last_to_bank;
+  logic           [PoolEntries-1:0] blocked;
+  logic           [PoolEntries-1:0] pinned;
+  logic           [PoolEntries-1:0] merge_pending;
+  logic           [PoolEntries-1:0] starve_urgent;
+  logic           [   EntryWidth:0] raw_blocked_reads;
+  logic           [PoolEntries-1:0] data_complete;
+  logic           [PoolEntries-1:0] complete_now;
+  logic           [PoolEntries-1:0] all_bytes;
+  logic           [PoolEntries-1:0] entry_row_hit;
+  logic           [PoolEntries-1:0] entry_bank_ready;
+  logic                             wbuf_rd_valid;
+  entry_t                           wbuf_rd_entry;
+  line_data_t                       wbuf_rd_data;
+  line_mask_t                       wbuf_rd_mask;
+
+  // Admission
+  lmf_admit #(
+      .Cfg(Cfg),
+      .Subch(Subch),
+      .line_req_t(line_req_t),
+      .alloc_t(alloc_t),
+      .lookup_t(lookup_t),
+      .lookup_result_t(lookup_result_t),
+      .pick_t(pick_t)
+  ) u_admit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .admit_regs(admit_regs),
+      .port_eligible(port_eligible),
+      .rd_req_valid(rd_req_valid),
+      .rd_req(rd_req),
+      .rd_req_pop(rd_req_pop),
+      .wr_req_valid(wr_req_valid),
+      .wr_req(wr_req),
+      .wr_req_pop(wr_req_pop),
+      .coh_req_valid(coh_req_valid),
+      .coh_req(coh_req),
+      .coh_req_pop(coh_req_pop),
+      .lookup(lookup),
+      .lookup_result(lookup_result),
+      .bank_axi_full(bank_axi_full),
+      .pick_now(pick_now),
+      .rob_free_valid(rob_free_valid),
+      .rob_free_line(rob_free_line),
+      .alloc(alloc),
+      .class_occupancy(class_occupancy),
+      .pool_empty(pool_empty)
+  );
+
+  // Hazards
+  lmf_hazard #(
+      .Cfg(Cfg),
+      .lookup_t(lookup_t),
+      .lookup_result_t(lookup_result_t),
+      .pick_t(pick_t)
+  ) u_hazard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup(lookup),
+      .lookup_result(lookup_result),
+      .pick_now(pick_now),
+      .data_complete(data_complete),
+      .complete_now(complete_now),
+      .all_bytes(all_bytes),
+      .urgent(starve_urgent),
+      .blocked(blocked),
+      .pinned(pinned),
+      .merge_pending(merge_pending),
+      .raw_blocked_reads(raw_blocked_reads)
+  );
+
+  // Write buffer
+  assign wbuf_rd_valid = pick_now.valid && (pick_now.write || pick_now.forwarded);
+  assign wbuf_rd_entry = pick_now.forwarded ? pick_now.source_entry : pick_now.entry;
+
+  lmf_wbuf #(
+      .Cfg(Cfg),
+      .wbuf_wr_t(wbuf_wr_t),
+      .alloc_t(alloc_t)
+  ) u_wbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_valid(wbuf_wr_valid),
+      .wr(wbuf_wr),
+      .wr_ready(wbuf_wr_ready),
+      .alloc(alloc),
+      .rd_valid(wbuf_rd_valid),
+      .rd_entry(wbuf_rd_entry),
+      .rd_data(wbuf_rd_data),
+      .rd_mask(wbuf_rd_mask),
+      .data_complete(data_complete),
+      .complete_now(complete_now),
+      .all_bytes(all_bytes)
+  );
+
+  // Bank state
+  lmf_bank_track #(
+      .alloc_t (alloc_t),
+      .be_evt_t(be_evt_t),
+      .pick_t  (pick_t)
+  ) u_bank_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bank_queue_max(admit_regs.bank_queue_max),
+      .bank_gap(sched_regs.bank_gap),
+      .be_evt_valid(be_evt_valid),
+      .be_evt(be_evt),
+      .be_refresh_busy(be_refresh_busy),
+      .alloc(alloc),
+      .pick_now(pick_now),
+      .pick(pick),
+      .entry_row_hit(entry_row_hit),
+      .entry_bank_ready(entry_bank_ready),
+      .bank_axi_full(bank_axi_full),
+      .pick_last_to_bank(pick_last_to_bank)
+  );
+
+  // Scheduler
+  lmf_sched #(
+      .Cfg(Cfg),
+      .Subch(Subch),
+      .alloc_t(alloc_t),
+      .pick_t(pick_t),
+      .be_cmd_t(be_cmd_t)
+  ) u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_regs(sched_regs),
+      .alloc(alloc),
+      .blocked(blocked),
+      .pinned(pinned),
+      .merge_pending(merge_pending),
+      .data_complete(data_complete),
+      .complete_now(complete_now),
+      .entry_bank_ready(entry_bank_ready),
+      .entry_row_hit(entry_row_hit),
+      .qos_urgent(qos_urgent),
+      .raw_blocked_reads(raw_blocked_reads),
+      .be_open(be_open),
+      .be_cmd_credit(be_cmd_credit),
+      .fwd_credit_return(fwd_credit_return),
+      .pick_now(pick_now),
+      .pick(pick),
+      .pick_last_to_bank(pick_last_to_bank),
+      .starve_urgent(starve_urgent),
+      .wbuf_rd_data(wbuf_rd_data),
+      .wbuf_rd_mask(wbuf_rd_mask),
+      .be_cmd_valid(be_cmd_valid),
+      .be_cmd(be_cmd),
+      .fwd_valid(fwd_valid),
+      .fwd_line(fwd_line),
+      .fwd_data(fwd_data),
+      .pick_evt(pick_evt),
+      .mode(mode),
+      .empty(sched_empty)
+  );
+
+  // Admit event
+  always_comb begin
+    admit_evt.valid = alloc.valid;
+    admit_evt.entry = alloc.entry;
+    admit_evt.cls = alloc.req.cls;
+    admit_evt.source = alloc.req.source;
+    admit_evt.line = alloc.req.line;
+    admit_evt.write = alloc.req.write;
+    admit_evt.merged = alloc.merged;
+    admit_evt.forwarded = alloc.forwarded;
+    admit_evt.target = alloc.target;
+    admit_evt.rob_tag = {1'(Subch), alloc.rob_line};
+    admit_evt.id = alloc.req.id;
+  end
+
+  assign empty = pool_empty && sched_empty;
+
+endmodule

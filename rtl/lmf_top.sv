@@ -1,0 +1,383 @@
+// Luskentyre-MCFE top level
+
+module lmf_top
+  import lmf_pkg::*;
+#(
+    parameter lmf_cfg_t Cfg = LmfCfgDefault,
+    parameter type axi_ax_t = lmf_pkg::axi_ax_t,
+    parameter type axi_w_t = lmf_pkg::axi_w_t,
+    parameter type axi_b_t = lmf_pkg::axi_b_t,
+    parameter type axi_r_t = lmf_pkg::axi_r_t,
+    parameter type coh_req_t = lmf_pkg::coh_req_t,
+    parameter type coh_rsp_t = lmf_pkg::coh_rsp_t,
+    parameter type be_cmd_t = lmf_pkg::be_cmd_t,
+    parameter type be_ret_t = lmf_pkg::be_ret_t,
+    parameter type be_evt_t = lmf_pkg::be_evt_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4 slave ports
+    input  axi_ax_t [NumAxiPorts-1:0] axi_aw,
+    input  logic    [NumAxiPorts-1:0] axi_awvalid,
+    output logic    [NumAxiPorts-1:0] axi_awready,
+    input  axi_w_t  [NumAxiPorts-1:0] axi_w,
+    input  logic    [NumAxiPorts-1:0] axi_wvalid,
+    output logic    [NumAxiPorts-1:0] axi_wready,
+    output axi_b_t  [NumAxiPorts-1:0] axi_b,
+    output logic    [NumAxiPorts-1:0] axi_bvalid,
+    input  logic    [NumAxiPorts-1:0] axi_bready,
+    input  axi_ax_t [NumAxiPorts-1:0] axi_ar,
+    input  logic    [NumAxiPorts-1:0] axi_arvalid,
+    output logic    [NumAxiPorts-1:0] axi_arready,
+    output axi_r_t  [NumAxiPorts-1:0] axi_r,
+    output logic    [NumAxiPorts-1:0] axi_rvalid,
+    input  logic    [NumAxiPorts-1:0] axi_rready,
+
+    // Coherent port
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The coherent port is not built yet, so its inputs are ignored.
+    input  logic                    coh_req_valid,
+    input  coh_req_t                coh_req,
+    output logic     [NumSubch-1:0] coh_credit_grant,
+    input  logic     [NumSubch-1:0] coh_credit_return,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    coh_quiesce_req,
+    output logic                    coh_rsp_valid,
+    output coh_rsp_t                coh_rsp,
+
+    // Back end, one per subchannel
+    output logic    [NumSubch-1:0]               be_cmd_valid,
+    output be_cmd_t [NumSubch-1:0]               be_cmd,
+    input  logic    [NumSubch-1:0]               be_cmd_credit,
+    input  logic    [NumSubch-1:0]               be_ret_valid,
+    input  be_ret_t [NumSubch-1:0]               be_ret,
+    input  logic    [NumSubch-1:0]               be_evt_valid,
+    input  be_evt_t [NumSubch-1:0]               be_evt,
+    input  logic    [NumSubch-1:0][NumRanks-1:0] be_refresh_busy,
+    input  logic    [NumSubch-1:0]               be_idle,
+
+    // APB4 registers
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [11:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+    output logic        irq,
+
+    // Event ports
+    output admit_evt_t [NumSubch-1:0] admit_evt,
+    output pick_evt_t  [NumSubch-1:0] pick_evt
+);
+
+
+  // Reset release
+  logic rst_sync_n;
+
+  lmf_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // Open each subchannel once the back end has drained
+  logic [NumSubch-1:0] be_open;
+  logic                ports_open;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      be_open <= '0;
+    end else begin
+      be_open <= be_open | be_idle;
+    end
+  end
+
+  assign ports_open = &be_open;
+
+  // Registers
+  map_regs_t                                          map_regs;
+  admit_regs_t                                        admit_regs;
+  sched_regs_t                                        sched_regs;
+  port_regs_t                                         port_regs;
+  logic                                               quiesce;
+  logic                                               idle;
+  mode_e       [   NumSubch-1:0]                      subch_mode;
+  logic        [   NumSubch-1:0][NumClasses-1:0][6:0] class_occupancy;
+  logic        [NumAxiPorts-1:0]                      port_error_valid;
+  error_e      [NumAxiPorts-1:0]                      port_error_code;
+  logic        [NumAxiPorts-1:0][ AddrWidth-1:0]      port_error_addr;
+  logic                                               rob_error;
+
+  lmf_csr #(
+      .Cfg(Cfg)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .open(ports_open),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .map_regs(map_regs),
+      .admit_regs(admit_regs),
+      .sched_regs(sched_regs),
+      .port_regs(port_regs),
+      .quiesce(quiesce),
+      .idle(idle),
+      .mode(subch_mode),
+      .class_occupancy(class_occupancy),
+      .error_valid(port_error_valid),
+      .error_code(port_error_code),
+      .error_addr(port_error_addr),
+      .return_error(rob_error),
+      .coh_credit_error(1'b0),
+      .coh_decode_error(1'b0)
+  );
+
+  // AXI ports
+  logic          [NumAxiPorts-1:0][NumSubch-1:0] port_rd_valid;
+  line_req_t     [NumAxiPorts-1:0][NumSubch-1:0] port_rd_req;
+  logic          [NumAxiPorts-1:0][NumSubch-1:0] port_rd_pop;
+  logic          [NumAxiPorts-1:0][NumSubch-1:0] port_wr_valid;
+  line_req_t     [NumAxiPorts-1:0]               port_wr_req;
+  logic          [NumAxiPorts-1:0][NumSubch-1:0] port_wr_pop;
+  logic          [NumAxiPorts-1:0][NumSubch-1:0] port_wbuf_valid;
+  wbuf_wr_t      [NumAxiPorts-1:0][NumSubch-1:0] port_wbuf_wr;
+  logic          [NumAxiPorts-1:0][NumSubch-1:0] port_wbuf_ready;
+  logic          [NumAxiPorts-1:0]               ring_push;
+  ring_slot_t    [NumAxiPorts-1:0]               ring_slot;
+  slot_t         [NumAxiPorts-1:0]               ring_next_slot;
+  logic          [NumAxiPorts-1:0]               ring_full;
+  logic          [NumAxiPorts-1:0]               rline_valid;
+  rob_line_out_t [NumAxiPorts-1:0]               rline;
+  logic          [NumAxiPorts-1:0]               rline_credit;
+  logic          [NumAxiPorts-1:0]               port_busy;
+  alloc_t        [   NumSubch-1:0]               alloc;
+
+  for (genvar port = 0; port < NumAxiPorts; port++) begin : g_port
+    lmf_axi_port #(
+        .Cfg(Cfg),
+        .Port(port),
+        .axi_ax_t(axi_ax_t),
+        .axi_w_t(axi_w_t),
+        .axi_b_t(axi_b_t),
+        .axi_r_t(axi_r_t),
+        .line_req_t(line_req_t),
+        .alloc_t(alloc_t),
+        .wbuf_wr_t(wbuf_wr_t),
+        .ring_slot_t(ring_slot_t),
+        .rob_line_out_t(rob_line_out_t)
+    ) u_port (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .open(ports_open),
+        .quiesce(quiesce),
+        .map_regs(map_regs),
+        .rt_qos_level(port_regs.rt_qos_level[port]),
+        .aw(axi_aw[port]),
+        .awvalid(axi_awvalid[port]),
+        .awready(axi_awready[port]),
+        .w(axi_w[port]),
+        .wvalid(axi_wvalid[port]),
+        .wready(axi_wready[port]),
+        .b(axi_b[port]),
+        .bvalid(axi_bvalid[port]),
+        .bready(axi_bready[port]),
+        .ar(axi_ar[port]),
+        .arvalid(axi_arvalid[port]),
+        .arready(axi_arready[port]),
+        .r(axi_r[port]),
+        .rvalid(axi_rvalid[port]),
+        .rready(axi_rready[port]),
+        .rd_req_valid(port_rd_valid[port]),
+        .rd_req(port_rd_req[port]),
+        .rd_req_pop(port_rd_pop[port]),
+        .wr_req_valid(port_wr_valid[port]),
+        .wr_req(port_wr_req[port]),
+        .wr_req_pop(port_wr_pop[port]),
+        .alloc(alloc),
+        .wbuf_wr_valid(port_wbuf_valid[port]),
+        .wbuf_wr(port_wbuf_wr[port]),
+        .wbuf_wr_ready(port_wbuf_ready[port]),
+        .ring_push(ring_push[port]),
+        .ring_slot(ring_slot[port]),
+        .ring_next_slot(ring_next_slot[port]),
+        .ring_full(ring_full[port]),
+        .rline_valid(rline_valid[port]),
+        .rline(rline[port]),
+        .rline_credit(rline_credit[port]),
+        .busy(port_busy[port]),
+        .error_valid(port_error_valid[port]),
+        .error_code(port_error_code[port]),
+        .error_addr(port_error_addr[port])
+    );
+  end
+
+  // Subchannels
+  logic       [   NumSubch-1:0][NumAxiPorts-1:0] subch_rd_valid;
+  line_req_t  [   NumSubch-1:0][NumAxiPorts-1:0] subch_rd_req;
+  logic       [   NumSubch-1:0][NumAxiPorts-1:0] subch_rd_pop;
+  logic       [   NumSubch-1:0][NumAxiPorts-1:0] subch_wr_valid;
+  logic       [   NumSubch-1:0][NumAxiPorts-1:0] subch_wr_pop;
+  logic       [   NumSubch-1:0][ NumSources-1:0] subch_wbuf_valid;
+  wbuf_wr_t   [   NumSubch-1:0][ NumSources-1:0] subch_wbuf_wr;
+  logic       [   NumSubch-1:0][ NumSources-1:0] subch_wbuf_ready;
+  logic       [   NumSubch-1:0][            1:0] rob_free_valid;
+  rob_line_t  [   NumSubch-1:0][            1:0] rob_free_line;
+  logic       [   NumSubch-1:0]                  fwd_valid;
+  rob_line_t  [   NumSubch-1:0]                  fwd_line;
+  line_data_t [   NumSubch-1:0]                  fwd_data;
+  logic       [   NumSubch-1:0]                  fwd_credit_return;
+  logic       [   NumSubch-1:0]                  subch_empty;
+
+  // Read by the coherent port, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  pick_t      [   NumSubch-1:0]                  pick;
+  logic       [   NumSubch-1:0]                  coh_req_pop;
+  logic                                          coh_line_valid;
+  logic       [CohTagWidth-1:0]                  coh_line_tag;
+  line_data_t                                    coh_line_data;
+  logic                                          coh_line_error;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Route port queues to subchannels
+  always_comb begin
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      for (int port = 0; port < NumAxiPorts; port++) begin
+        subch_rd_valid[subch][port] = port_rd_valid[port][subch];
+        subch_rd_req[subch][port] = port_rd_req[port][subch];
+        port_rd_pop[port][subch] = subch_rd_pop[subch][port];
+        subch_wr_valid[subch][port] = port_wr_valid[port][subch];
+        port_wr_pop[port][subch] = subch_wr_pop[subch][port];
+        subch_wbuf_valid[subch][port] = port_wbuf_valid[port][subch];
+        subch_wbuf_wr[subch][port] = port_wbuf_wr[port][subch];
+        port_wbuf_ready[port][subch] = subch_wbuf_ready[subch][port];
+      end
+      subch_wbuf_valid[subch][SourceCoh] = 1'b0;
+      subch_wbuf_wr[subch][SourceCoh] = '0;
+    end
+  end
+
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_subch
+    lmf_subch #(
+        .Cfg(Cfg),
+        .Subch(subch),
+        .line_req_t(line_req_t),
+        .alloc_t(alloc_t),
+        .wbuf_wr_t(wbuf_wr_t),
+        .be_cmd_t(be_cmd_t),
+        .be_evt_t(be_evt_t),
+        .pick_t(pick_t)
+    ) u_subch (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .admit_regs(admit_regs),
+        .sched_regs(sched_regs),
+        .port_eligible({NumAxiPorts{1'b1}}),
+        .qos_urgent('0),
+        .rd_req_valid(subch_rd_valid[subch]),
+        .rd_req(subch_rd_req[subch]),
+        .rd_req_pop(subch_rd_pop[subch]),
+        .wr_req_valid(subch_wr_valid[subch]),
+        .wr_req(port_wr_req),
+        .wr_req_pop(subch_wr_pop[subch]),
+        .coh_req_valid(1'b0),
+        .coh_req('0),
+        .coh_req_pop(coh_req_pop[subch]),
+        .alloc(alloc[subch]),
+        .wbuf_wr_valid(subch_wbuf_valid[subch]),
+        .wbuf_wr(subch_wbuf_wr[subch]),
+        .wbuf_wr_ready(subch_wbuf_ready[subch]),
+        .be_open(be_open[subch]),
+        .be_cmd_valid(be_cmd_valid[subch]),
+        .be_cmd(be_cmd[subch]),
+        .be_cmd_credit(be_cmd_credit[subch] && be_open[subch]),
+        .be_evt_valid(be_evt_valid[subch]),
+        .be_evt(be_evt[subch]),
+        .be_refresh_busy(be_refresh_busy[subch]),
+        .rob_free_valid(rob_free_valid[subch]),
+        .rob_free_line(rob_free_line[subch]),
+        .fwd_valid(fwd_valid[subch]),
+        .fwd_line(fwd_line[subch]),
+        .fwd_data(fwd_data[subch]),
+        .fwd_credit_return(fwd_credit_return[subch]),
+        .pick(pick[subch]),
+        .admit_evt(admit_evt[subch]),
+        .pick_evt(pick_evt[subch]),
+        .empty(subch_empty[subch]),
+        .mode(subch_mode[subch]),
+        .class_occupancy(class_occupancy[subch])
+    );
+  end
+
+  // Reorder buffer
+  logic rob_empty;
+
+  lmf_rob #(
+      .Cfg(Cfg),
+      .alloc_t(alloc_t),
+      .be_ret_t(be_ret_t),
+      .ring_slot_t(ring_slot_t),
+      .rob_line_out_t(rob_line_out_t)
+  ) u_rob (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ring_push(ring_push),
+      .ring_slot(ring_slot),
+      .ring_next_slot(ring_next_slot),
+      .ring_full(ring_full),
+      .alloc(alloc),
+      .be_ret_valid(be_ret_valid & be_open),
+      .be_ret(be_ret),
+      .fwd_valid(fwd_valid),
+      .fwd_line(fwd_line),
+      .fwd_data(fwd_data),
+      .fwd_credit_return(fwd_credit_return),
+      .rline_valid(rline_valid),
+      .rline(rline),
+      .rline_credit(rline_credit),
+      .coh_line_valid(coh_line_valid),
+      .coh_line_tag(coh_line_tag),
+      .coh_line_data(coh_line_data),
+      .coh_line_error(coh_line_error),
+      .free_valid(rob_free_valid),
+      .free_line(rob_free_line),
+      .empty(rob_empty),
+      .error_valid(rob_error)
+  );
+
+  // Idle, with every coherent credit at home while the port is absent
+  assign idle = ports_open && !(|port_busy) && (&subch_empty) && rob_empty;
+
+  // Coherent port, not yet present
+  assign coh_credit_grant = '0;
+  assign coh_quiesce_req = 1'b0;
+  assign coh_rsp_valid = 1'b0;
+  assign coh_rsp = '0;
+
+`ifndef SYNTHESIS
+  // Assertions
+  closed_until_open :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      !ports_open |-> !(|axi_arready) && !(|axi_awready) && !(|axi_wready) && !pready);
+
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_assert_subch
+    no_command_before_open :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        !be_open[subch] |-> !be_cmd_valid[subch]);
+  end
+`endif
+
+endmodule
