@@ -24,6 +24,9 @@ rtl/lmf_rob_bank.sv
 rtl/lmf_rob_ring.sv
 rtl/lmf_rob_arb.sv
 rtl/lmf_rob.sv
+rtl/lmf_coh_credit.sv
+rtl/lmf_coh_rsp.sv
+rtl/lmf_coh_port.sv
 rtl/lmf_csr.sv
 rtl/lmf_top.sv
 rtl/lmf_top_min.sv
