@@ -451,8 +451,9 @@ capacity is answered at once (ReadData with zero data and the error flag, or
 WriteAck with the error flag) without memory access.
 
 A credit returns to the home node when the last resource of its request is
-freed: for a write when it is dispatched or merged, for a read when its data is
-sent. While QUIESCE is set the block raises ``coh_quiesce_req``, keeps the
+freed: for a write once it has been dispatched (or merged) and its WriteAck has
+been sent, for a read when its data is sent. A request is registered on arrival
+and reaches its subchannel's queue in the next cycle. While QUIESCE is set the block raises ``coh_quiesce_req``, keeps the
 credits that come back, and the home node stops sending and returns its unused
 credits on ``coh_credit_return``. When QUIESCE clears, the block grants them all
 again.

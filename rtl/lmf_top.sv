@@ -35,13 +35,10 @@ module lmf_top
     input  logic    [NumAxiPorts-1:0] axi_rready,
 
     // Coherent port
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The coherent port is not built yet, so its inputs are ignored.
     input  logic                    coh_req_valid,
     input  coh_req_t                coh_req,
     output logic     [NumSubch-1:0] coh_credit_grant,
     input  logic     [NumSubch-1:0] coh_credit_return,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                    coh_quiesce_req,
     output logic                    coh_rsp_valid,
     output coh_rsp_t                coh_rsp,
@@ -99,6 +96,12 @@ module lmf_top
 
   assign ports_open = &be_open;
 
+  // Coherent port status
+  logic                                               coh_credits_home;
+  logic                                               coh_busy;
+  logic                                               coh_credit_error;
+  logic                                               coh_decode_error;
+
   // Registers
   map_regs_t                                          map_regs;
   admit_regs_t                                        admit_regs;
@@ -142,8 +145,8 @@ module lmf_top
       .error_code(port_error_code),
       .error_addr(port_error_addr),
       .return_error(rob_error),
-      .coh_credit_error(1'b0),
-      .coh_decode_error(1'b0)
+      .coh_credit_error(coh_credit_error),
+      .coh_decode_error(coh_decode_error)
   );
 
   // AXI ports
@@ -242,15 +245,16 @@ module lmf_top
   logic       [   NumSubch-1:0]                  fwd_credit_return;
   logic       [   NumSubch-1:0]                  subch_empty;
 
-  // Read by the coherent port, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   pick_t      [   NumSubch-1:0]                  pick;
+  logic       [   NumSubch-1:0]                  coh_req_valid_subch;
+  line_req_t  [   NumSubch-1:0]                  coh_line_req;
   logic       [   NumSubch-1:0]                  coh_req_pop;
+  logic       [   NumSubch-1:0]                  coh_wbuf_valid;
+  wbuf_wr_t   [   NumSubch-1:0]                  coh_wbuf_wr;
   logic                                          coh_line_valid;
   logic       [CohTagWidth-1:0]                  coh_line_tag;
   line_data_t                                    coh_line_data;
   logic                                          coh_line_error;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Route port queues to subchannels
   always_comb begin
@@ -265,8 +269,8 @@ module lmf_top
         subch_wbuf_wr[subch][port] = port_wbuf_wr[port][subch];
         port_wbuf_ready[port][subch] = subch_wbuf_ready[subch][port];
       end
-      subch_wbuf_valid[subch][SourceCoh] = 1'b0;
-      subch_wbuf_wr[subch][SourceCoh] = '0;
+      subch_wbuf_valid[subch][SourceCoh] = coh_wbuf_valid[subch];
+      subch_wbuf_wr[subch][SourceCoh] = coh_wbuf_wr[subch];
     end
   end
 
@@ -293,8 +297,8 @@ module lmf_top
         .wr_req_valid(subch_wr_valid[subch]),
         .wr_req(port_wr_req),
         .wr_req_pop(subch_wr_pop[subch]),
-        .coh_req_valid(1'b0),
-        .coh_req('0),
+        .coh_req_valid(coh_req_valid_subch[subch]),
+        .coh_req(coh_line_req[subch]),
         .coh_req_pop(coh_req_pop[subch]),
         .alloc(alloc[subch]),
         .wbuf_wr_valid(subch_wbuf_valid[subch]),
@@ -358,14 +362,80 @@ module lmf_top
       .error_valid(rob_error)
   );
 
-  // Idle, with every coherent credit at home while the port is absent
-  assign idle = ports_open && !(|port_busy) && (&subch_empty) && rob_empty;
+  // Coherent port
+  logic [NumSubch-1:0] coh_wbuf_ready;
 
-  // Coherent port, not yet present
-  assign coh_credit_grant = '0;
-  assign coh_quiesce_req = 1'b0;
-  assign coh_rsp_valid = 1'b0;
-  assign coh_rsp = '0;
+  always_comb begin
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      coh_wbuf_ready[subch] = subch_wbuf_ready[subch][SourceCoh];
+    end
+  end
+
+  if (Cfg.coh_en) begin : g_coh
+    lmf_coh_port #(
+        .Cfg(Cfg),
+        .coh_req_t(coh_req_t),
+        .coh_rsp_t(coh_rsp_t),
+        .line_req_t(line_req_t),
+        .alloc_t(alloc_t),
+        .wbuf_wr_t(wbuf_wr_t),
+        .pick_t(pick_t)
+    ) u_coh_port (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .open(ports_open),
+        .quiesce(quiesce),
+        .map_regs(map_regs),
+        .coh_req_valid(coh_req_valid),
+        .coh_req(coh_req),
+        .coh_credit_grant(coh_credit_grant),
+        .coh_credit_return(coh_credit_return),
+        .coh_quiesce_req(coh_quiesce_req),
+        .coh_rsp_valid(coh_rsp_valid),
+        .coh_rsp(coh_rsp),
+        .req_valid(coh_req_valid_subch),
+        .req(coh_line_req),
+        .req_pop(coh_req_pop),
+        .alloc(alloc),
+        .wbuf_wr_valid(coh_wbuf_valid),
+        .wbuf_wr(coh_wbuf_wr),
+        .wbuf_wr_ready(coh_wbuf_ready),
+        .pick(pick),
+        .line_valid(coh_line_valid),
+        .line_tag(coh_line_tag),
+        .line_data(coh_line_data),
+        .line_error(coh_line_error),
+        .credits_home(coh_credits_home),
+        .busy(coh_busy),
+        .credit_error(coh_credit_error),
+        .decode_error(coh_decode_error)
+    );
+  end else begin : g_no_coh
+    // Tie the absent port's outputs inactive and ignore its inputs
+    assign coh_credit_grant = '0;
+    assign coh_quiesce_req = 1'b0;
+    assign coh_rsp_valid = 1'b0;
+    assign coh_rsp = '0;
+    assign coh_req_valid_subch = '0;
+    assign coh_line_req = '0;
+    assign coh_wbuf_valid = '0;
+    assign coh_wbuf_wr = '0;
+    assign coh_credits_home = 1'b1;
+    assign coh_busy = 1'b0;
+    assign coh_credit_error = 1'b0;
+    assign coh_decode_error = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Inputs and results that only the coherent port reads.
+    logic unused_coh;
+    assign unused_coh = ^{coh_req_valid, coh_req, coh_credit_return, coh_req_pop, coh_wbuf_ready,
+                          pick, coh_line_valid, coh_line_tag, coh_line_data, coh_line_error};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // Idle
+  assign idle = ports_open && !(|port_busy) && (&subch_empty) && rob_empty && coh_credits_home
+      && !coh_busy;
 
 `ifndef SYNTHESIS
   // Assertions
