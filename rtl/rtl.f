@@ -27,6 +27,10 @@ rtl/lmf_rob.sv
 rtl/lmf_coh_credit.sv
 rtl/lmf_coh_rsp.sv
 rtl/lmf_coh_port.sv
+rtl/lmf_qos_bucket.sv
+rtl/lmf_qos_share.sv
+rtl/lmf_qos_timer.sv
+rtl/lmf_qos.sv
 rtl/lmf_csr.sv
 rtl/lmf_top.sv
 rtl/lmf_top_min.sv
