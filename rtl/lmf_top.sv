@@ -107,6 +107,7 @@ module lmf_top
   admit_regs_t                                        admit_regs;
   sched_regs_t                                        sched_regs;
   port_regs_t                                         port_regs;
+  qos_regs_t                                          qos_regs;
   logic                                               quiesce;
   logic                                               idle;
   mode_e       [   NumSubch-1:0]                      subch_mode;
@@ -148,6 +149,9 @@ module lmf_top
       .coh_credit_error(coh_credit_error),
       .coh_decode_error(coh_decode_error)
   );
+
+  // The register map does not hold the QoS fields yet, so they keep their reset values
+  assign qos_regs = qos_regs_default();
 
   // AXI ports
   logic          [NumAxiPorts-1:0][NumSubch-1:0] port_rd_valid;
@@ -228,6 +232,45 @@ module lmf_top
     );
   end
 
+  // QoS
+  pick_t [   NumSubch-1:0]                  pick;
+  logic  [   NumSubch-1:0][NumAxiPorts-1:0] port_eligible;
+  logic  [   NumSubch-1:0][PoolEntries-1:0] qos_urgent;
+  logic  [NumAxiPorts-1:0]                  port_waiting;
+
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      port_waiting[port] = (|port_rd_valid[port]) || (|port_wr_valid[port]);
+    end
+  end
+
+  if (Cfg.qos_en) begin : g_qos
+    lmf_qos #(
+        .Cfg(Cfg),
+        .alloc_t(alloc_t),
+        .pick_t(pick_t)
+    ) u_qos (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .qos_regs(qos_regs),
+        .weight(admit_regs.weight),
+        .alloc(alloc),
+        .pick(pick),
+        .port_waiting(port_waiting),
+        .port_eligible(port_eligible),
+        .urgent(qos_urgent)
+    );
+  end else begin : g_no_qos
+    assign port_eligible = '1;
+    assign qos_urgent = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the QoS unit reads these.
+    logic unused_qos;
+    assign unused_qos = ^{qos_regs, port_waiting};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   // Subchannels
   logic       [   NumSubch-1:0][NumAxiPorts-1:0] subch_rd_valid;
   line_req_t  [   NumSubch-1:0][NumAxiPorts-1:0] subch_rd_req;
@@ -245,7 +288,6 @@ module lmf_top
   logic       [   NumSubch-1:0]                  fwd_credit_return;
   logic       [   NumSubch-1:0]                  subch_empty;
 
-  pick_t      [   NumSubch-1:0]                  pick;
   logic       [   NumSubch-1:0]                  coh_req_valid_subch;
   line_req_t  [   NumSubch-1:0]                  coh_line_req;
   logic       [   NumSubch-1:0]                  coh_req_pop;
@@ -289,8 +331,8 @@ module lmf_top
         .rst_n(rst_sync_n),
         .admit_regs(admit_regs),
         .sched_regs(sched_regs),
-        .port_eligible({NumAxiPorts{1'b1}}),
-        .qos_urgent('0),
+        .port_eligible(port_eligible[subch]),
+        .qos_urgent(qos_urgent[subch]),
         .rd_req_valid(subch_rd_valid[subch]),
         .rd_req(subch_rd_req[subch]),
         .rd_req_pop(subch_rd_pop[subch]),
