@@ -14,7 +14,7 @@ endif
 build_define = $(if $(filter min,$(1)),+define+LMF_BUILD_MIN,)
 
 # sim_test TEST,SEED,BUILD,LOG
-sim_test = ($(SIMULATOR) sim --cache $(OUT)/cache/$(3) -I dv/tb -f $(SIM_F) -f $(RTL_F) -f $(TB_F) \
+sim_test = ($(SIMULATOR) sim --cache $(OUT)/cache/$(3) -f $(TB_F) \
   $(MODEL_C) --top lmf_tb --seed $(2) $(call build_define,$(3)) +TEST=$(1) > $(4) 2>&1; \
   status=$$?; grep -E '^TEST ' $(4) || tail -20 $(4); exit $$status)
 
