@@ -9,7 +9,7 @@ OUT ?= build
 RTL_F := rtl/rtl.f
 SIM_F := rtl/sim.f
 TB_F := dv/tb/tb.f
-MODEL_C := dv/model/lmf_model.c
+MODEL_C := $(filter-out dv/model/test_%,$(wildcard dv/model/*.c))
 SUITE := dv/tests/suite.txt
 TOPS := lmf_top lmf_top_min
 
