@@ -5,10 +5,11 @@ You program the block through its APB4 slave, which runs on ``clk``. Every
 register is 32 bits wide and sits at a word-aligned byte offset in a 12-bit
 address space. The registers fall into four groups: identification, control
 and status, error reporting, and the protected fields that set the address
-map, admission limits, scheduler thresholds and port QoS levels. Software can
-use the C header ``include/lmf_regs.h``, which gives every offset as
-``LMF_<REG>_OFFSET`` and every field as ``LMF_<REG>_<FIELD>_SHIFT`` and
-``LMF_<REG>_<FIELD>_MASK`` (the mask is in place, not shifted down).
+map, admission limits, scheduler thresholds, port QoS levels and the QoS
+regulators. Software can use the C header ``include/lmf_regs.h``, which gives
+every offset as ``LMF_<REG>_OFFSET`` and every field as
+``LMF_<REG>_<FIELD>_SHIFT`` and ``LMF_<REG>_<FIELD>_MASK`` (the mask is in
+place, not shifted down).
 
 APB transfers
 -------------
@@ -77,7 +78,11 @@ Offset       Name                Access  Reset                  Contents
 0x164        SCH_TIMEOUT         P       0x02000080             Mode timeout and wait limit
 0x168        SCH_BANK            P       0x00001004             Bank gap and starvation
 0x180        QOS_RT_LEVEL        P       0x000C0C0C             Real-time AxQOS level per port
-0x184-0x1BC  QOS_RSVD            RO      0x0                    Reserved for the QoS unit
+0x184        QOS_RATE            P       0x0                    Token bucket rate per port
+0x188        QOS_BURST           P       0x00101010             Token bucket size per port
+0x18C        QOS_TICK            P       0x0000000F             Latency timer prescale
+0x190        QOS_LATENCY         P       0x0                    Latency limit per class
+0x194-0x1BC  QOS_RSVD            RO      0x0                    Reserved
 ===========  ==================  ======  =====================  ===============================
 
 Identification and control
@@ -173,9 +178,43 @@ QOS_RT_LEVEL    3:0    PORT0, 1, 2       ARQOS at or above which a read of the p
                                          real time (one per lane)
 ==============  =====  ================  =================================================
 
-The words from 0x184 to 0x1BC are reserved for the token buckets, the class map
-and the latency limits of the QoS unit. In this version of the map they read
-as zero and ignore writes without an error.
+QoS regulators
+--------------
+
+Each AXI port has a token bucket that holds tokens in units of 1/256 line.
+The bucket gains RATE tokens every cycle, up to BURST lines, and every line
+request admitted from the port in either subchannel takes one line from it.
+While the bucket is empty the port is not admitted. Over any N cycles a port
+with a nonzero RATE is admitted at most BURST + 6 + N x RATE / 256 lines (the
+6 lines cover admissions already under way when the bucket runs dry). A RATE
+of 0 turns the bucket off, and a BURST of 0 acts as 1.
+
+Every pool entry has a latency timer that counts ticks. The ticks run freely,
+one every PRESCALE + 1 cycles. The timer starts when the entry is admitted,
+with the LIMIT of the entry's class from QOS_LATENCY, and the entry turns
+urgent on the LIMIT-th tick unless it has been picked by then. Urgency is
+therefore seen between (LIMIT - 1) x (PRESCALE + 1) + 2 and
+LIMIT x (PRESCALE + 1) + 1 cycles after the entry's admit event. A LIMIT of 0
+leaves the timer stopped. A merged write takes no entry, so it starts no
+timer.
+
+The class fields of QOS_LATENCY use the lanes of the occupancy registers, and
+the port fields of QOS_RATE and QOS_BURST use lane n for AXI port n.
+
+===========  =====  ================  ================================================
+Register     Bits   Field             Meaning
+===========  =====  ================  ================================================
+QOS_RATE     7:0    PORT0, 1, 2       Tokens added per cycle, in 1/256 line (one per
+                                      lane)
+QOS_BURST    7:0    PORT0, 1, 2       Bucket size in lines (one per lane)
+QOS_TICK     7:0    PRESCALE          Cycles between timer ticks, minus one
+QOS_LATENCY  7:0    COH, RT, BE, WR   Ticks from admission until the entry turns
+                                      urgent (one per lane)
+===========  =====  ================  ================================================
+
+The QoS registers can be written and read back in a build without QoS
+(BUILD.QOS low), where they have no effect. The words from 0x194 to 0x1BC are
+reserved. They read as zero and ignore writes without an error.
 
 Reprogramming the block
 -----------------------
@@ -232,6 +271,7 @@ ADM_RESERVE            The four reserves sum to at most 64
 ADM_RESERVE            COH is at least 16 when the coherent port is built
 ADM_ROB_LIMIT          The three limits sum to at most 48 when the coherent port
                        is built, and to at most 64 when it is not
+ADM_ROB_LIMIT          Every limit is at least 1
 ADM_ALPHA              No exponent is -4 (encoding 0b100)
 ADM_BANK_QUEUE         MAX is at least 1
 SCH_WATERMARK          WRITE_LOW is below WRITE_HIGH
@@ -240,12 +280,14 @@ SCH_BANK               BANK_GAP and STARVE_THRESHOLD are at least 1
 =====================  ==========================================================
 
 All other protected fields accept any value, including zero: the hash masks,
-the port weights, MIN_BATCH and QOS_RT_LEVEL.
+the port weights, MIN_BATCH, QOS_RT_LEVEL and the QoS regulator fields.
 
 The coherent reserve covers the 16 credits that the home node holds per
 subchannel, and the 48 AXI lines of a ROB bank are what is left once 16 lines
 are kept for coherent reads. A limit sum of at most 48 gives each port lines of
 its own in each bank, so the ports cannot deadlock one another through the ROB.
+A port with a limit of 0 could never hold a ROB line, so its reads would never
+complete.
 
 Errors and interrupt
 --------------------

@@ -192,7 +192,7 @@
 #define LMF_SCH_BANK_STARVE_THRESHOLD_SHIFT 8u
 #define LMF_SCH_BANK_STARVE_THRESHOLD_MASK  0x0000FF00u
 
-/* Ports and QoS (QOS_RT_LEVEL protected, the rest reserved) */
+/* Ports and QoS (protected) */
 #define LMF_QOS_RT_LEVEL_OFFSET          0x180u
 #define LMF_QOS_RT_LEVEL_PORT0_SHIFT     0u
 #define LMF_QOS_RT_LEVEL_PORT0_MASK      0x0000000Fu
@@ -201,7 +201,38 @@
 #define LMF_QOS_RT_LEVEL_PORT2_SHIFT     16u
 #define LMF_QOS_RT_LEVEL_PORT2_MASK      0x000F0000u
 
-#define LMF_QOS_RSVD_FIRST_OFFSET        0x184u
+#define LMF_QOS_RATE_OFFSET              0x184u
+#define LMF_QOS_RATE_PORT0_SHIFT         0u
+#define LMF_QOS_RATE_PORT0_MASK          0x000000FFu
+#define LMF_QOS_RATE_PORT1_SHIFT         8u
+#define LMF_QOS_RATE_PORT1_MASK          0x0000FF00u
+#define LMF_QOS_RATE_PORT2_SHIFT         16u
+#define LMF_QOS_RATE_PORT2_MASK          0x00FF0000u
+
+#define LMF_QOS_BURST_OFFSET             0x188u
+#define LMF_QOS_BURST_PORT0_SHIFT        0u
+#define LMF_QOS_BURST_PORT0_MASK         0x000000FFu
+#define LMF_QOS_BURST_PORT1_SHIFT        8u
+#define LMF_QOS_BURST_PORT1_MASK         0x0000FF00u
+#define LMF_QOS_BURST_PORT2_SHIFT        16u
+#define LMF_QOS_BURST_PORT2_MASK         0x00FF0000u
+
+#define LMF_QOS_TICK_OFFSET              0x18Cu
+#define LMF_QOS_TICK_PRESCALE_SHIFT      0u
+#define LMF_QOS_TICK_PRESCALE_MASK       0x000000FFu
+
+#define LMF_QOS_LATENCY_OFFSET           0x190u
+#define LMF_QOS_LATENCY_COH_SHIFT        0u
+#define LMF_QOS_LATENCY_COH_MASK         0x000000FFu
+#define LMF_QOS_LATENCY_RT_SHIFT         8u
+#define LMF_QOS_LATENCY_RT_MASK          0x0000FF00u
+#define LMF_QOS_LATENCY_BE_SHIFT         16u
+#define LMF_QOS_LATENCY_BE_MASK          0x00FF0000u
+#define LMF_QOS_LATENCY_WR_SHIFT         24u
+#define LMF_QOS_LATENCY_WR_MASK          0xFF000000u
+
+/* Reserved, read as zero */
+#define LMF_QOS_RSVD_FIRST_OFFSET        0x194u
 #define LMF_QOS_RSVD_LAST_OFFSET         0x1BCu
 
 #endif /* LMF_REGS_H */

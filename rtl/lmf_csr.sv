@@ -33,6 +33,7 @@ module lmf_csr
     output admit_regs_t admit_regs,
     output sched_regs_t sched_regs,
     output port_regs_t  port_regs,
+    output qos_regs_t   qos_regs,
     output logic        quiesce,
 
     // Status
@@ -88,7 +89,11 @@ module lmf_csr
   localparam offset_t RegSchedBank = 12'h168;
 
   localparam offset_t RegQosRtLevel = 12'h180;
-  localparam offset_t RegQosReservedFirst = 12'h184;
+  localparam offset_t RegQosRate = 12'h184;
+  localparam offset_t RegQosBurst = 12'h188;
+  localparam offset_t RegQosTick = 12'h18C;
+  localparam offset_t RegQosLatency = 12'h190;
+  localparam offset_t RegQosReservedFirst = 12'h194;
   localparam offset_t RegQosReservedLast = 12'h1BC;
 
   // Identification
@@ -124,6 +129,7 @@ module lmf_csr
   localparam admit_regs_t AdmitReset = admit_regs_default(Cfg);
   localparam sched_regs_t SchedReset = sched_regs_default();
   localparam port_regs_t PortReset = port_regs_default();
+  localparam qos_regs_t QosReset = qos_regs_default();
 
   typedef enum logic [2:0] {
     AccessNone,
@@ -242,6 +248,30 @@ module lmf_csr
     return word;
   endfunction
 
+  function automatic word_t qos_read(qos_regs_t regs, offset_t offset);
+    word_t word = '0;
+    case (offset)
+      RegQosRate: begin
+        for (int port = 0; port < NumAxiPorts; port++) begin
+          word[port*LaneWidth+:LaneWidth] = regs.rate[port];
+        end
+      end
+      RegQosBurst: begin
+        for (int port = 0; port < NumAxiPorts; port++) begin
+          word[port*LaneWidth+:LaneWidth] = regs.burst[port];
+        end
+      end
+      RegQosTick: word[LaneWidth-1:0] = regs.prescale;
+      RegQosLatency: begin
+        for (int class_index = 0; class_index < NumClasses; class_index++) begin
+          word[class_index*LaneWidth+:LaneWidth] = regs.latency_limit[class_index];
+        end
+      end
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
   // Write views of the protected groups; other offsets leave the group unchanged
   function automatic map_regs_t map_write(map_regs_t regs, offset_t offset, word_t word);
     map_regs_t next = regs;
@@ -348,6 +378,30 @@ module lmf_csr
     return next;
   endfunction
 
+  function automatic qos_regs_t qos_write(qos_regs_t regs, offset_t offset, word_t word);
+    qos_regs_t next = regs;
+    case (offset)
+      RegQosRate: begin
+        for (int port = 0; port < NumAxiPorts; port++) begin
+          next.rate[port] = word[port*LaneWidth+:LaneWidth];
+        end
+      end
+      RegQosBurst: begin
+        for (int port = 0; port < NumAxiPorts; port++) begin
+          next.burst[port] = word[port*LaneWidth+:LaneWidth];
+        end
+      end
+      RegQosTick: next.prescale = word[LaneWidth-1:0];
+      RegQosLatency: begin
+        for (int class_index = 0; class_index < NumClasses; class_index++) begin
+          next.latency_limit[class_index] = word[class_index*LaneWidth+:LaneWidth];
+        end
+      end
+      default: next = regs;
+    endcase
+    return next;
+  endfunction
+
   // Legality of whole groups
   /* verilator lint_off UNUSEDSIGNAL */
   // Hash masks have no legality rule.
@@ -377,8 +431,10 @@ module lmf_csr
       reserve_sum += SumWidth'(regs.reserve[class_index]);
       if (regs.alpha_exp[class_index] == AlphaExpIllegal) legal = 1'b0;
     end
+    // A port with no ROB line could never complete a read.
     for (int port = 0; port < NumAxiPorts; port++) begin
       rob_sum += SumWidth'(regs.rob_limit[port]);
+      if (regs.rob_limit[port] == '0) legal = 1'b0;
     end
     if (int'(reserve_sum) > PoolEntries) legal = 1'b0;
     if (int'(rob_sum) > RobLimitMax) legal = 1'b0;
@@ -476,9 +532,11 @@ module lmf_csr
       RegErrAddrHi: read_word[AddrWidth-33:0] = err_addr_q[AddrWidth-1:32];
       RegMapSel, RegMapBankGroupSel, RegMapColumn0, RegMapColumn1, RegAdmitReserve,
           RegAdmitAlpha, RegAdmitRobLimit, RegAdmitBankQueue, RegAdmitWeight,
-          RegSchedWatermark, RegSchedTimeout, RegSchedBank, RegQosRtLevel: begin
+          RegSchedWatermark, RegSchedTimeout, RegSchedBank, RegQosRtLevel, RegQosRate,
+          RegQosBurst, RegQosTick, RegQosLatency: begin
         read_word = map_read(map_regs, capture_offset) | admit_read(admit_regs, capture_offset) |
-            sched_read(sched_regs, capture_offset) | port_read(port_regs, capture_offset);
+            sched_read(sched_regs, capture_offset) | port_read(port_regs, capture_offset) |
+            qos_read(qos_regs, capture_offset);
         capture_access = AccessProtected;
       end
       default: begin
@@ -557,6 +615,7 @@ module lmf_csr
   always_comb begin
     protected_old = map_read(map_regs, offset_q) | admit_read(admit_regs, offset_q) |
         sched_read(sched_regs, offset_q) | port_read(port_regs, offset_q);
+    protected_old = protected_old | qos_read(qos_regs, offset_q);
     protected_word = merge_word(protected_old, write_data_q, lane_mask_q);
   end
 
@@ -569,6 +628,7 @@ module lmf_csr
       admit_regs <= AdmitReset;
       sched_regs <= SchedReset;
       port_regs <= PortReset;
+      qos_regs <= QosReset;
     end else if (write_accept) begin
       if (access_q == AccessControl) begin
         quiesce_q <= lane_mask_q[0] ? write_data_q[0] : quiesce_q;
@@ -582,6 +642,7 @@ module lmf_csr
         admit_regs <= admit_write(admit_regs, offset_q, protected_word);
         sched_regs <= sched_write(sched_regs, offset_q, protected_word);
         port_regs  <= port_write(port_regs, offset_q, protected_word);
+        qos_regs   <= qos_write(qos_regs, offset_q, protected_word);
       end
     end
   end
@@ -679,12 +740,13 @@ module lmf_csr
     admit_regs_t admit;
     sched_regs_t sched;
     port_regs_t  port;
+    qos_regs_t   qos;
   } protected_fields_t;
 
   protected_fields_t protected_fields;
   logic transfer_held;
 
-  assign protected_fields = '{map_regs, admit_regs, sched_regs, port_regs};
+  assign protected_fields = '{map_regs, admit_regs, sched_regs, port_regs, qos_regs};
   assign transfer_held = psel && !(penable && pready);
 
   default clocking @(posedge clk);

@@ -21,6 +21,7 @@ module lmf_qos_share
 
   // A round grants 16 lines per weight step. Shorter rounds hold ports back more often and
   // leave more admission slots empty.
+  localparam int unsigned WeightWidth = 4;
   localparam int unsigned DeficitWidth = 11;
   localparam int unsigned QuantumShift = 4;
   localparam int unsigned StallWidth = 4;
@@ -29,30 +30,32 @@ module lmf_qos_share
 
   typedef logic signed [DeficitWidth-1:0] deficit_t;
 
-  deficit_t                   deficit        [NumAxiPorts];
-  logic     [ StallWidth-1:0] stall_count    [NumAxiPorts];
+  deficit_t                                    deficit        [NumAxiPorts];
+  logic     [ StallWidth-1:0]                  stall_count    [NumAxiPorts];
 
-  deficit_t                   quantum        [NumAxiPorts];
-  deficit_t                   spent          [NumAxiPorts];
-  deficit_t                   drawn          [NumAxiPorts];
-  deficit_t                   topped         [NumAxiPorts];
-  deficit_t                   deficit_next   [NumAxiPorts];
-  logic     [ StallWidth-1:0] stall_next     [NumAxiPorts];
-  logic     [NumAxiPorts-1:0] contender;
-  logic     [NumAxiPorts-1:0] under_next;
-  logic     [NumAxiPorts-1:0] contender_next;
-  logic     [NumAxiPorts-1:0] ready_next;
-  logic                       replenish;
-  logic     [LingerWidth-1:0] linger         [NumAxiPorts];
-  logic     [NumAxiPorts-1:0] busy;
+  logic     [WeightWidth-1:0]                  lines          [NumAxiPorts];
+  deficit_t                                    quantum        [NumAxiPorts];
+  deficit_t                                    spent          [NumAxiPorts];
+  deficit_t                                    drawn          [NumAxiPorts];
+  deficit_t                                    topped         [NumAxiPorts];
+  deficit_t                                    limit          [NumAxiPorts];
+  deficit_t                                    deficit_next   [NumAxiPorts];
+  logic     [ StallWidth-1:0]                  stall_next     [NumAxiPorts];
+  logic     [NumAxiPorts-1:0]                  contender;
+  logic     [NumAxiPorts-1:0]                  under_next;
+  logic     [NumAxiPorts-1:0]                  contender_next;
+  logic     [NumAxiPorts-1:0]                  ready_next;
+  logic                                        replenish;
+  logic     [NumAxiPorts-1:0][NumAxiPorts-1:0] heavier;
+  logic     [LingerWidth-1:0]                  linger         [NumAxiPorts];
+  logic     [NumAxiPorts-1:0]                  busy;
 
   // Draw the admissions from each account
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
-      logic [3:0] lines;
-      lines = (weight[port] == 4'd0) ? 4'd1 : weight[port];
-      quantum[port] = deficit_t'(DeficitWidth'(lines) << QuantumShift);
-      spent[port] = '0;
+      lines[port]   = (weight[port] == '0) ? WeightWidth'(1) : weight[port];
+      quantum[port] = deficit_t'(DeficitWidth'(lines[port]) << QuantumShift);
+      spent[port]   = '0;
       for (int subch = 0; subch < NumSubch; subch++) begin
         if (admitted[port][subch]) spent[port] = spent[port] + deficit_t'(1);
       end
@@ -108,16 +111,19 @@ module lmf_qos_share
   end
 
   // Start a new round once no contender is left
-  // The account is capped at two quanta, so an idle port cannot bank credit for later.
+  // The account is capped at two quanta, so an idle port cannot bank credit for later. Debt
+  // beyond two quanta is forgiven, so a port that ran ahead while lighter ports were slow to
+  // drain is not shut out for many rounds afterwards.
   assign replenish = contender == '0;
 
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
-      topped[port] = drawn[port] + quantum[port];
-      if (!replenish) begin
-        deficit_next[port] = drawn[port];
-      end else if (topped[port] > (quantum[port] <<< 1)) begin
-        deficit_next[port] = quantum[port] <<< 1;
+      limit[port]  = quantum[port] <<< 1;
+      topped[port] = replenish ? drawn[port] + quantum[port] : drawn[port];
+      if (topped[port] > limit[port]) begin
+        deficit_next[port] = limit[port];
+      end else if (topped[port] < -limit[port]) begin
+        deficit_next[port] = -limit[port];
       end else begin
         deficit_next[port] = topped[port];
       end
@@ -127,13 +133,16 @@ module lmf_qos_share
     end
   end
 
-  // Hold back a port over its share while another contender waits
+  // Hold back a port over its share only while a heavier port waits under its own share
+  // Equal weights therefore never hold a port, and admission stays as work conserving as the
+  // round robin without QoS. A lighter port can run ahead while the heavier ones have nothing to
+  // send, and the debt it builds is paid back in later rounds.
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
-      logic [NumAxiPorts-1:0] others;
-      others = contender_next;
-      others[port] = 1'b0;
-      ready_next[port] = under_next[port] || others == '0;
+      for (int other = 0; other < NumAxiPorts; other++) begin
+        heavier[port][other] = lines[other] > lines[port];
+      end
+      ready_next[port] = under_next[port] || (heavier[port] & contender_next) == '0;
     end
   end
 
@@ -156,10 +165,8 @@ module lmf_qos_share
 
   // Assertions
 `ifndef SYNTHESIS
-  // Admissions arrive two cycles after the eligibility that allowed them, so a port can
-  // overdraw its account by two cycles of admissions.
-  localparam int DeficitFloor = -2 * NumSubch;
   localparam int DeficitCeiling = 2 * 15 << QuantumShift;
+  localparam int DeficitFloor = -DeficitCeiling;
 
   for (genvar port = 0; port < NumAxiPorts; port++) begin : g_check
     a_deficit_range :
@@ -171,6 +178,10 @@ module lmf_qos_share
     assert property (@(posedge clk) disable iff (!rst_n)
       !ready[port] |-> deficit[port] <= deficit_t'(0))
     else $error("port %0d held with deficit %0d", port, deficit[port]);
+
+    a_heaviest_never_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !ready[port] |-> $past(|heavier[port]))
+    else $error("port %0d held without a heavier port", port);
   end
 `endif
 

@@ -138,6 +138,7 @@ module lmf_top
       .admit_regs(admit_regs),
       .sched_regs(sched_regs),
       .port_regs(port_regs),
+      .qos_regs(qos_regs),
       .quiesce(quiesce),
       .idle(idle),
       .mode(subch_mode),
@@ -149,9 +150,6 @@ module lmf_top
       .coh_credit_error(coh_credit_error),
       .coh_decode_error(coh_decode_error)
   );
-
-  // The register map does not hold the QoS fields yet, so they keep their reset values
-  assign qos_regs = qos_regs_default();
 
   // AXI ports
   logic          [NumAxiPorts-1:0][NumSubch-1:0] port_rd_valid;
