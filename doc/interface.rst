@@ -369,6 +369,16 @@ weighted round robin across ports, and a port alternates between its read and
 write heads. A head that cannot be admitted (class, ROB limit, bank cap, no
 free entry) does not take the slot from one that can.
 
+With QoS, each AXI port has one share account for both subchannels, filled in
+proportion to its weight. A port that has used its share is held back while a
+port of higher weight has a request waiting and is still under its own share,
+even if an admission slot then stays empty. With equal weights no port is ever
+held. Each port also has a token bucket (rate in 1/256 line per cycle and a
+burst size, rate 0 turns it off), and a port whose bucket is empty is not
+admitted. Every pool entry has a latency timer on a prescaled tick, and an
+entry turns urgent when its class's limit is reached (limit 0 turns it off).
+The register page gives the fields and the exact bounds.
+
 Scheduling
 ----------
 
