@@ -310,9 +310,10 @@ Where requests meet
      - Merged into that write (seen on the admit event), unless the target is
        pinned by a forwarded read, awaiting merged data or starvation-urgent;
        then it takes its own entry behind it
-   * - Requests of one AXI ID with AxCACHE[1] = 0 (non-modifiable), one
-       subchannel
-     - Dispatched in admission order
+   * - Reads (or writes) of one port and one AXI ID with AxCACHE[1] = 0
+       (non-modifiable), one subchannel
+     - Dispatched in admission order. Reads and writes are ordered separately,
+       so a non-modifiable read never waits for a write of the same ID
    * - A coherent request and an AXI request to one line
      - Order free; the ordering rule applies to the order admitted
    * - A read return and a forwarded line for one ROB bank in the same cycle
