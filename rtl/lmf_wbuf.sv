@@ -50,6 +50,8 @@ module lmf_wbuf
   logic        [PoolEntries-1:0][StrbWidth-1:0] byte_enable;
   logic        [PoolEntries-1:0][StrbWidth-1:0] byte_enable_next;
   logic        [PoolEntries-1:0]                data_complete_next;
+  logic        [PoolEntries-1:0]                data_complete_q;
+  logic        [PoolEntries-1:0]                clear_mask;
   logic                                         read_hit;
   line_data_t                                   array_data;
   line_data_t                                   bypass_data;
@@ -135,7 +137,7 @@ module lmf_wbuf
   always_comb begin
     for (int entry = 0; entry < PoolEntries; entry++) begin
       byte_enable_next[entry]   = byte_enable[entry];
-      data_complete_next[entry] = data_complete[entry];
+      data_complete_next[entry] = data_complete_q[entry];
       if (clear_line && alloc.entry == entry_t'(entry)) begin
         byte_enable_next[entry]   = '0;
         data_complete_next[entry] = 1'b0;
@@ -151,18 +153,26 @@ module lmf_wbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      byte_enable   <= '0;
-      data_complete <= '0;
+      byte_enable     <= '0;
+      data_complete_q <= '0;
     end else begin
-      byte_enable   <= byte_enable_next;
-      data_complete <= data_complete_next;
+      byte_enable     <= byte_enable_next;
+      data_complete_q <= data_complete_next;
     end
   end
+
+  // Hide the old state of a line allocated to a new write this cycle
+  always_comb begin
+    clear_mask = '0;
+    if (clear_line) clear_mask[alloc.entry] = 1'b1;
+  end
+
+  assign data_complete = data_complete_q & ~clear_mask;
 
   always_comb begin
     for (int entry = 0; entry < PoolEntries; entry++) begin
       complete_now[entry] = beat_valid && beat.last && beat.entry == entry_t'(entry);
-      all_bytes[entry]    = &byte_enable[entry];
+      all_bytes[entry]    = &byte_enable[entry] && !clear_mask[entry];
     end
   end
 

@@ -118,10 +118,13 @@ module lmf_wbuf_tb #(
   // Compare registered outputs with the reference
   task automatic check_state();
     for (int entry = 0; entry < PoolEntries; entry++) begin
-      if (data_complete[entry] !== model_complete[entry]) begin
+      // A line being allocated to a new write shows no old state
+      logic hidden;
+      hidden = alloc.valid && alloc.req.write && !alloc.merged && alloc.entry == entry_t'(entry);
+      if (data_complete[entry] !== (model_complete[entry] && !hidden)) begin
         fail($sformatf("data_complete[%0d] is %b", entry, data_complete[entry]));
       end
-      if (all_bytes[entry] !== (&model_enable[entry])) begin
+      if (all_bytes[entry] !== ((&model_enable[entry]) && !hidden)) begin
         fail($sformatf("all_bytes[%0d] is %b", entry, all_bytes[entry]));
       end
     end
