@@ -16,7 +16,8 @@ build_define = $(if $(filter min,$(1)),+define+LMF_BUILD_MIN,)
 # sim_test TEST,SEED,BUILD,LOG
 sim_test = ($(SIMULATOR) sim --cache $(OUT)/cache/$(3) -f $(TB_F) \
   $(MODEL_C) --top lmf_tb --seed $(2) $(call build_define,$(3)) +TEST=$(1) > $(4) 2>&1; \
-  status=$$?; grep -E '^TEST ' $(4) || tail -20 $(4); exit $$status)
+  status=$$?; echo "simulator exit status $$status" >> $(4); grep -E '^TEST ' $(4) || tail -20 $(4); \
+  exit $$status)
 
 # sim_unit BENCH,SEED,LOG
 sim_unit = (mkdir -p $(dir $(3)) && $(SIMULATOR) sim --cache $(OUT)/cache/unit -I dv/unit/$(1) \
