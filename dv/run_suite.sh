@@ -17,7 +17,7 @@ if [ "$total" -eq 0 ]; then
 fi
 echo "suite: $total runs, $jobs at a time"
 
-# Run each line; a missing PASSED line is a failure
+# Run each line; a missing PASSED line or a failing exit status is a failure
 printf '%s\n' "$selected" | xargs -P "$jobs" -L 1 sh -c \
   "$run_one TEST=\$0 SEED=\$1 BUILD=\$2 >/dev/null 2>&1; echo \"done: \$0 seed \$1 build \$2\""
 
@@ -26,7 +26,8 @@ failed=0
 known=0
 while read -r test seed runbuild flag; do
   log="$logs/$test.$seed.$runbuild.log"
-  if [ -f "$log" ] && grep -qE "^TEST $test SEED $seed BUILD $runbuild PASSED" "$log"; then
+  if [ -f "$log" ] && grep -qE "^TEST $test SEED $seed BUILD $runbuild PASSED" "$log" \
+      && grep -qx "simulator exit status 0" "$log"; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
