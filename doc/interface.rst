@@ -466,7 +466,9 @@ freed: for a write once it has been dispatched (or merged) and its WriteAck has
 been sent, for a read when its data is sent. A request is registered on arrival
 and reaches its subchannel's queue in the next cycle. While QUIESCE is set the block raises ``coh_quiesce_req``, keeps the
 credits that come back, and the home node stops sending and returns its unused
-credits on ``coh_credit_return``. When QUIESCE clears, the block grants them all
+credits on ``coh_credit_return``. A grant can still arrive in the first cycle
+in which ``coh_quiesce_req`` is high; the home node returns it like any other
+unused credit. When QUIESCE clears, the block grants them all
 again.
 
 Event ports
