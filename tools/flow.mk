@@ -13,9 +13,13 @@ endif
 # Build define of the min configuration
 build_define = $(if $(filter min,$(1)),+define+LMF_BUILD_MIN,)
 
+# Random register contents at start for the random-start test
+random_start = $(if $(filter random_start,$(1)),--two-state=random:$(2) --two-state-module lmf_top,)
+
 # sim_test TEST,SEED,BUILD,LOG
 sim_test = ($(SIMULATOR) sim --cache $(OUT)/cache/$(3) -f $(TB_F) \
-  $(MODEL_C) --top lmf_tb --seed $(2) $(call build_define,$(3)) +TEST=$(1) > $(4) 2>&1; \
+  $(MODEL_C) --top lmf_tb --seed $(2) $(call build_define,$(3)) $(call random_start,$(1),$(2)) \
+  +TEST=$(1) > $(4) 2>&1; \
   status=$$?; echo "simulator exit status $$status" >> $(4); grep -E '^TEST ' $(4) || tail -20 $(4); \
   exit $$status)
 
