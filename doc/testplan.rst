@@ -1,0 +1,441 @@
+Test plan
+=========
+
+The block is verified at the top level by one SystemVerilog testbench that
+drives its three AXI ports, its APB port and its two back-end interfaces, and
+that reports every handshake and event to the C reference model over DPI-C.
+Expected values come from the model, which is written from the interface
+specification. The testbench adds its own protocol checks and, while a test
+writes nothing, checks read data against the reset contents of memory. A test
+passes when neither the model nor the testbench has found an error and every
+burst it issued has been answered before its cycle budget runs out.
+
+Testbench
+---------
+
+The bench top ``lmf_tb`` instantiates ``lmf_top`` with ``LmfCfgDefault``, or
+with ``LmfCfgMin`` when it is compiled with ``+define+LMF_BUILD_MIN``. The
+files it needs are listed in ``dv/tb/tb.f``. The bench classes are in the
+package ``lmf_tb_pkg`` and the tests in ``lmf_tests_pkg``.
+
+==================  ==========================================================
+Component           Job
+==================  ==========================================================
+AXI master (x3)     Issues AR and AW bursts with random delays, holds each
+                    payload until ready, sends W beats in AW order with random
+                    gaps, drives RREADY and BREADY with a programmable
+                    probability, and keeps the outstanding bursts per ID.
+Back-end model (x2) Takes commands, returns credits, keeps the memory image,
+                    models bank timing and refresh, returns reads out of order
+                    and sends bank events. It is not reset with the block.
+APB driver          Reads and writes registers with PSTRB and reports PSLVERR.
+Event monitor       Reports every admit and pick event to the model.
+Watchdog            Fails the test when it runs past its cycle budget.
+==================  ==========================================================
+
+The bench drives its inputs just after each rising edge and samples
+everything at the falling edge, where every signal has settled to the value
+that the next rising edge takes. ``rst_n`` falls and rises between clock
+edges, away from the falling edge, because its assertion is asynchronous in
+the block.
+
+Every edge is sampled once, in a fixed order: AR, AW and W handshakes, admit
+and pick events, back-end commands, back-end returns, events and refresh
+levels, then R and B handshakes. Each call that returns non-zero from the model
+counts as one error. At the end the bench calls ``lmf_model_final`` and prints
+one line, ``TEST <name> SEED <n> BUILD <b> PASSED`` or ``... FAILED (<count>
+errors)``.
+
+Running a test
+--------------
+
+Run one test with ``make test TEST=rd_random SEED=3``, and the min build with
+``BUILD=min``. Without ``TEST`` the make target runs every line of
+``dv/tests/suite.txt``, which holds one run per line as ``TEST SEED BUILD``.
+The random seed is the simulator's seed, and the bench prints it at the start.
+Every test prints a progress line at least every 2000 cycles.
+
+Back-end model
+--------------
+
+Each subchannel has its own back-end model. It performs the commands of one
+line in the order received: a write updates the memory image when it arrives
+and a read captures its data when it arrives. A read returns after a latency
+drawn per read, counted from the cycle its bank can start it, so returns come
+back out of order. Returns, credit pulses and bank events are sent one per
+cycle each, earliest due first.
+
+Bank timing is kept per bank. A command starts once its bank is ready and its
+rank is out of refresh, and it keeps the bank busy for the busy time plus the
+row-miss time when it opens a new row. The bank event, sent a fixed delay after
+the command, carries the cycles left until the bank is ready. Refresh raises
+``be_refresh_busy`` of each rank for a fixed length once every period, with
+each rank and subchannel offset so that their blackouts do not line up.
+
+Memory starts from a pattern that the model computes in the same way. For the
+line at subchannel ``s``, rank, bank group, bank, row and column, the key is
+
+``key = (s << 30) | (rank << 29) | (bank_group << 26) | (bank << 24) | (row << 6) | column``
+
+taken as an unsigned 64-bit value, ``h = key * 0x9E3779B97F4A7C15`` modulo
+2^64, and byte ``k`` (0 to 63) of the line is
+``((h >> (8 * (k % 8))) + 37 * (k / 8)) mod 256``.
+
+After a block reset the model either finishes what it holds or drops it, drawn
+per reset, and raises ``be_idle`` once it holds no pending return or credit.
+Every change of ``be_idle`` is reported to the reference model, which uses it
+to tell returns of commands taken before the reset from new ones.
+
+The timing values below are the defaults. A test that changes one says so in
+the test table.
+
+======================  ==========  ==========================================
+Value                   Default     Swept by
+======================  ==========  ==========================================
+Credit delay            1 to 3      be_credit_starve (40 to 200)
+Bank busy per command   4           dispatch_rate (4)
+Row-miss extra          8           dispatch_rate (4)
+Read latency            8 to 40     reset_mid_traffic (20 to 150),
+                                    rob_limits (5 to 300),
+                                    dispatch_rate (10 to 40)
+Event delay             2
+Refresh period, length  off         refresh (400, 700 or 1400; 60 or 120)
+Return error rate       0           rd_errors (5%)
+Row closed after use    0
+======================  ==========  ==========================================
+
+Checks
+------
+
+The model checks read data, response codes, per-ID order, hazard order,
+admission limits and the tier of every pick (Interface specification, Ordering,
+Admission and Scheduling). The testbench checks the following on its own.
+
+==============================  ==============================================
+Check                           Fails when
+==============================  ==============================================
+Reset                           A ready, valid, credit grant, PREADY or
+                                ``irq`` is high while ``rst_n`` is low
+Opening                         A port opens before both back ends have been
+                                seen idle after reset
+Known outputs                   A control output is X or Z at any edge after
+                                the first reset, or an R or B payload is
+                                unknown while valid
+Credits                         A command arrives without a credit, before the
+                                back end was seen idle, or during reset
+Refresh                         A command goes to a rank whose refresh level
+                                has been high for 5 cycles or more
+Read tags                       A read tag names the other subchannel, or is
+                                reused before its return
+Picks                           ``be_cmd_valid`` differs from a valid pick
+                                event that is not forwarded
+R beats                         A beat has no outstanding burst of its ID,
+                                RLAST is on the wrong beat, or another burst's
+                                beat falls inside a line request
+RRESP                           The response differs from the one the burst's
+                                legality and the line's capacity give
+Reset contents                  An active byte lane differs from the memory
+                                pattern (tests without writes)
+Quiet                           A burst is still outstanding at the end of a
+                                test step
+==============================  ==============================================
+
+Tests
+-----
+
+==================  ===========================================  ==========================================
+Test                Stimulus                                     Checks and measures
+==================  ===========================================  ==========================================
+rd_smoke            Single-line reads, first on each port        Data, responses, one burst at a time
+                    alone, then on all three
+rd_random           400 random bursts per port: INCR and WRAP,   Data and order with RREADY at 90%
+                    SIZE 1 to 64 bytes, unaligned INCR starts,
+                    IDs 0 to 7, non-modifiable bursts
+rd_narrow_wrap      Every SIZE below 64 bytes with LEN x SIZE    Data and RLAST of WRAP bursts that leave
+                    above 64 bytes, every aligned start,         their first line and request it twice
+                    three rounds
+rd_backpressure     Random bursts with RREADY high 10% of the    R stays stable and in order under stalls
+                    time
+be_credit_starve    Random bursts, credits returned after 40     No command without a credit
+                    to 200 cycles
+refresh             Random bursts with refresh on                Commands delayed by refresh, and at least
+                                                                 one per subchannel
+rd_errors           Random bursts mixed with FIXED, illegal      SLVERR for the whole burst, DECERR per
+                    WRAP length or alignment, INCR across 4 KB,  line beyond capacity, OKAY for exclusive
+                    SIZE 128 bytes, lines beyond capacity and    reads, SLVERR on returns with the error
+                    exclusive reads; 5% of returns with error    flag
+reset_mid_traffic   Four resets of 1 to 12 cycles with at least  Every read after reset answered, no stale
+                    12 reads in the back ends, back ends         return delivered as data, outputs low
+                    finishing or dropping; reads offered from    from the assertion on, a read offered
+                    the first cycle after each reset             in the first cycle the ports open
+idle_latency        24 single reads into an idle block           Cycles from AR handshake to the edge the
+                                                                 back end samples the command; fails above 6
+dispatch_rate       Single-line reads on random lines, IDs 0     Picks per subchannel per cycle over 10,000
+                    to 255, all ports saturating                 cycles after 2,000 of warm-up; fails below
+                                                                 0.97
+rob_limits          Port 2 fills one bank per subchannel to      Every read answered, and each older line
+                    the bank cap with the banks slowed to 120    admitted only once its port holds its
+                    cycles. Ports 0 and 1, one ID each, read     ROB limit in the other half (design
+                    one line of the capped bank in the other     review finding 5)
+                    subchannel, then 70 in their own; three
+                    rounds
+random_start        Random register contents at start, then     Every control output known from the first
+                    random reads and a second reset              reset on, and traffic answered
+==================  ===========================================  ==========================================
+
+Besides the rate, ``dispatch_rate`` sorts the cycles without a pick into
+those short of a back-end credit, those with an empty pool and those with
+entries waiting. It also counts the waiting cycles in which an entry had sat
+for 4 cycles on a bank that the back end had free for 4 cycles and that was
+not picked within ``bank_gap`` plus 4 cycles, and it prints the average
+number of ROB lines each port holds in each half. These figures are printed
+for diagnosis only, and the bench counts a line from its admission until the
+end of its line request on R, so it also counts lines waiting in the R
+buffer.
+
+The ``random_start`` test needs the simulator to start the design from random
+two-state contents, so the make target adds that option for it.
+
+Cover points
+------------
+
+These are the cover points the read path must reach across the suite. They
+are to be collected as covergroups in the bench.
+
+- Every burst kind (INCR, WRAP, FIXED) with every SIZE from 1 to 128 bytes,
+  and every legal WRAP length.
+- A narrow WRAP burst that requests its first line twice.
+- Each RRESP value, and SLVERR from a back-end return.
+- RREADY low while RVALID is high, for 1, 2 to 7, and 8 or more cycles.
+- A pick with no back-end credit left, and credits at zero for 100 cycles or
+  more.
+- A command delayed by refresh, in each rank.
+- A read return overtaking an older read of the same port and ID.
+- A reset with reads in the back end, once with the back end finishing and
+  once dropping.
+- An AR offered in the first cycle after reset and accepted in the first
+  cycle the ports open.
+- A port at its ROB limit in each half of the ROB.
+- A pick from every tier, and every mode.
+
+Write path
+----------
+
+The write tests send AW and W through the bench masters, or through the write
+driver in ``dv/tests/lmf_wr_gen.svh`` where a test needs its own W timing. The
+driver offers the first W beat a chosen number of cycles after the AW, spaces
+the beats and can move WLAST. Bursts it sends are still scored by the masters
+and reported to the model, so the model checks the bytes of every read. A
+directed test also reads the lines it wrote with a probe ID (0xF0 plus the
+port) and compares them with the line it expects from the admit events, which
+gives a check that does not depend on the model. Every test drains at the end:
+each burst is answered and each admitted entry is picked.
+
+=================  ==========================================  ==========================================
+Test               Stimulus                                    Checks and measures
+=================  ==========================================  ==========================================
+wr_random          240 bursts per port, half writes, INCR and  Data of every read, B order, every entry
+                   WRAP, SIZE 1 to 64 bytes, random strobes,   picked, at least one write picked
+                   half the bursts in four shared 4 KB pages,
+                   W gaps, RREADY and BREADY at 90%
+wr_same_line       A full write W1 on port 0 and a partial     Read-back against the admit order; at
+                   write W2 offered 0 to 8 cycles later with   least one merge (design review finding 1);
+                   its W beats 0 to 20 cycles late, from one,  a second write admitted behind a waiting
+                   two and three ports, sometimes after a      complete write without a merge is counted
+                   read of the line                            and printed
+wr_same_cycle      Two or three ports write one or two lines   Both AWs in one cycle in at least half the
+                   in the same cycle with overlapping partial  cases, single-line writes admitted in
+                   strobes                                     consecutive cycles, each byte from the
+                                                               write admitted last
+wr_partial_read    A partial write with data at once, with     Read-back from the admit order, and no
+                   data 10 to 40 cycles late, merged into a    forward from a partial write
+                   full write, or as a narrow burst, then a
+                   read of the line on another port
+wr_narrow_wrap     Narrow WRAP writes over every SIZE below    Each line of the wrap container read back
+                   64 bytes with LEN x SIZE above 64 bytes,    exactly (design review finding 7)
+                   every aligned start, random strobes
+wr_drain_urgent    A read of a closed row passed by 40 row     The read is picked; a round counts when it
+                   hits to its bank, with 40 writes to other   came from the urgent tier after write-mode
+                   banks sent from 60 cycles before to 40      picks; at least one round must count
+                   cycles after it
+wr_data_stall      Six writes on one port with W held for 600  All other reads and writes finish inside
+                   to 1500 cycles, reads and writes on other   the stall
+                   lines from every port
+wr_reset           Reset for 1 to 12 cycles with writes in     Traffic after the reset answered and read
+                   flight and three writes waiting for data,   back exactly; at least one AW accepted in
+                   then a write and a read per port offered    the first cycle the ports are open
+                   from the first cycle after reset
+wr_idle_latency    24 single-line writes, the only W beat      At most 6 cycles from the AW handshake to
+                   offered with the AW, into an idle block     the edge the back end samples the command
+wr_forward_burst   Ports 1 and 2 keep subchannel 0 returning   Every read answered, at least one
+                   one line per cycle; port 0 writes eight     read-back forwarded (design review
+                   full lines and reads them back after B,     finding 3); default build only
+                   twelve rounds
+wr_mode_deadlock   A lone write starts write mode and is       Both finish once the bank is ready; a
+                   picked, a read of line L waits on the busy  read finishes while a write waits 1500
+                   bank, a write to L chains behind it; then   cycles for its data (second review case 1)
+                   a read beside a write without data
+wr_starve_pinned   A write without data while 48 row hits      Hits finish during the W stall; the polled
+                   pass it; a full write polled with four      write is picked within 1500 cycles
+                   reads outstanding while row hits pass it    (design review finding 4, second review
+                                                               case 3)
+=================  ==========================================  ==========================================
+
+The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row
+miss. ``wr_forward_burst`` uses a fixed read latency of 24 cycles with one busy
+cycle per command, and ``wr_reset`` a read latency of 20 to 120 cycles.
+
+Registers and quiesce
+---------------------
+
+The register tests keep a shadow of the register map, built from the register
+page and not from the design. Each write is checked against the shadow: the
+expected PSLVERR, the new contents, and for a refused or unmapped access the
+sticky bit and the first-error capture. Each accepted write to a protected
+register also loads the new fields into the model and into the bench's
+address decoder, so traffic after a remap is checked under the new map.
+
+=================  ==========================================  ==========================================
+Test               Stimulus                                    Checks
+=================  ==========================================  ==========================================
+csr_regs           Every register read after reset; writes to  Reset values of both builds, STATUS and
+                   the read-only and reserved words; CTRL and  OCC of the idle block, reserved bits read
+                   IRQ_ENABLE with every strobe pattern;       zero, strobes honoured, PPROT ignored;
+                   every protected register rewritten with     traffic after the reset values are
+                   random legal values and random strobes      restored
+                   under quiesce, then restored
+csr_refuse         Protected writes with QUIESCE clear, with   PSLVERR, no register changed, REFUSED
+                   QUIESCE set while a write waits for its     sticky, the first refusal captured; each
+                   data, and every illegal value of the        boundary value accepted
+                   legal-value table with its boundary
+csr_errors         FIXED read, WRAP write of three beats,      Status bit, ERR_INFO source and kind,
+                   read and write beyond capacity, early and   ERR_ADDR, capture kept until every bit is
+                   missing WLAST on every port; a back-end     cleared, write one to clear
+                   return with its error flag; unmapped and
+                   refused APB accesses
+quiesce_remap      Random traffic on three ports; twice, set   No AR or AW taken during quiesce, IDLE
+                   QUIESCE, poll IDLE, move the subchannel,    rises, every write accepted; data and
+                   bank and bank-group bits, set hash masks    responses checked under each map
+                   and row width, rewrite the class, limit,
+                   weight and scheduler fields, clear QUIESCE
+quiesce_wdata      Two writes accepted with W held 300 to 500  IDLE low while data is missing, the held
+                   cycles, QUIESCE set, new bursts queued on   beats taken, no AR or AW taken, IDLE high
+                   port 2                                      after B, then a protected write accepted
+csr_reset          Registers programmed, traffic running,     The opening read returns the reset value,
+                   reset for 1 to 10 cycles with an APB read,  a protected write is refused, every
+                   then a protected write, and AR and AW on    register at its reset value, traffic
+                   every port waiting as the block opens       answered
+=================  ==========================================  ==========================================
+
+The register page leaves open which address an AXI port reports with an
+error. ``csr_errors`` accepts the burst address or the line address for a
+FIXED read, and the burst address or zero for a WLAST error.
+
+The following checks cannot run on the current bench and fail their test
+until it can drive them: ``irq`` (the tests cannot see it), the coherent
+credit and capacity errors (no coherent requests), and IDLE in the default
+build, which needs a home node that returns its unused credits while
+``coh_quiesce_req`` is high.
+
+Coherent port
+-------------
+
+The coherent tests drive the port through a home-node model in
+``dv/tb/lmf_coh_home.svh``, which the environment owns and samples at every
+falling edge with the other monitors. It behaves as the interface
+specification asks of a home node:
+
+- It counts the credits granted per subchannel and sends a request only with
+  a credit of the subchannel that the line maps to, taken from the bench's
+  address decoder (the reset map, or the map last accepted through APB).
+- It gives each request a random free 8-bit tag and sends at most one request
+  per cycle: ReadLine, WriteFull or WritePartial with a 64-bit byte mask.
+- It accepts responses in any order by tag and checks that each is for an
+  outstanding tag, with ReadData for a read and WriteAck for a write, and with
+  the error flag exactly for a line beyond capacity.
+- While ``coh_quiesce_req`` is high it sends nothing and returns its unused
+  credits on ``coh_credit_return``, one per cycle per subchannel with random
+  gaps.
+- When it sees ``rst_n`` low it discards its credits and outstanding requests
+  and waits for new grants. Requests still queued are sent once credits
+  arrive, so the first goes in the cycle after the first grant.
+- It can send a request without a credit, which the block must drop. A test
+  does this only after it has used up every credit of that subchannel.
+
+Each request and response is passed to the reference model, which checks the
+ReadData bytes against the newest write admitted before the read, the error
+flag and zero data of a line beyond capacity, and that a response comes after
+its admission. A dropped request is not passed to the model, so its admission
+or answer is an error. The home node also fails a grant that would give it
+more than 16 credits plus one for each answered request and each returned
+credit, since a credit comes back only once its request is answered.
+
+The home node records, per subchannel, the cycles from a request's arrival to
+its admit event and from the admit event to the pick event of its entry. The
+latter is the coherent wait of the performance targets, measured from the
+admission to the dispatch because both events trail their step by one cycle.
+
+On the min build every coherent test runs the same check instead: requests are
+driven without credits, also with QUIESCE set, next to AXI traffic. The test
+fails if a credit is granted, a response is sent, ``coh_quiesce_req`` rises or
+any ERR_STATUS bit is set, and IDLE must still rise.
+
+=============  ==========================================  ==========================================
+Test           Stimulus                                    Checks and measures
+=============  ==========================================  ==========================================
+coh_smoke      On each subchannel, four rounds of a        Each request answered exactly once, read
+               ReadLine, WriteFull, ReadLine, WritePartial data compared with the expected line in
+               and ReadLine to one line, one request at a  the test as well as by the model, every
+               time; a partial write to a fresh line; 24   credit back at the end
+               mixed requests at once
+coh_random     1,500 coherent requests (40% reads, the     Data of every coherent and AXI read per
+               rest full and partial writes), 70% of them  byte, every request answered, every entry
+               in four shared 4 KB pages, with 200 random  picked, every credit back
+               AXI bursts per port in the same pages,
+               RREADY and BREADY at 90%
+coh_starve     All three ports keep eight single-line      Worst wait from admission to dispatch per
+               best-effort reads queued to one row of one  subchannel over 20,000 cycles after 2,000
+               bank in each subchannel; the home node      of warm-up, printed with the mean; fails
+               keeps 16 reads outstanding per subchannel   above 256 cycles or with fewer than 100
+               to other rows of that bank; refresh on      coherent picks per subchannel
+coh_pool_full  Reserves set to 16 coherent and 48          OCC shows 48 best-effort entries before
+               best-effort; back-end credits held for      and 16 coherent after; each coherent admit
+               1,500 cycles so that 72 reads with distinct event at most 4 cycles after arrival;
+               IDs fill the pool; then 16 mixed coherent   all answered once the credits return
+               requests to that subchannel; four rounds
+               alternating subchannels
+coh_quiesce    QUIESCE with an idle home node holding 32   IDLE within 64 cycles of the later of the
+               credits, after drained traffic, and four    QUIESCE write and the last pick, coherent
+               times while a stream of coherent requests   response, R or B beat; IDLE never high
+               is in flight and credits are unspent        with a coherent request outstanding; no
+               (subchannel 0 returns reads after 200 to    credit granted while ``coh_quiesce_req``
+               400 cycles); a protected write under        is high; 16 credits per subchannel
+               quiesce                                     granted within 64 cycles of the clear
+coh_errors     A ReadLine, WriteFull and WritePartial      Request dropped and never admitted;
+               without a credit once the 16 credits of a   COH_CREDIT and COH_DECODE set, ERR_INFO
+               subchannel are held by slow reads; a        source 3 with the kind of the first error,
+               ReadLine, WriteFull and WritePartial        ERR_ADDR zero, capture kept while a bit
+               beyond capacity on each subchannel, twice;  stays set; error responses without
+               IRQ_ENABLE changed between them             admission and every credit back; ``irq``
+                                                           follows ERR_STATUS and IRQ_ENABLE
+coh_reset      Four resets of 1 to 12 cycles, 60 to 400    No old response delivered, no credit kept
+               cycles into a stream of 40 coherent         over the reset, a request in the first
+               requests and AXI traffic; read latency 20   cycle after the first grant, traffic after
+               to 150 cycles; four requests queued for     the reset answered and every credit back
+               the reopening
+=============  ==========================================  ==========================================
+
+``coh_starve`` sets a refresh period of 1,400 cycles and a blackout of 120
+cycles, which is DDR5 refresh (3.9 us, about 300 ns) at 360 MHz rounded up.
+The other back-end timings are the defaults. The 4-cycle admission bound of
+``coh_pool_full`` follows from the coherent queue being registered on arrival,
+admitted first in the next cycle and reported one cycle later, with one cycle
+of margin. The 64-cycle IDLE bound of ``coh_quiesce`` allows for 32 credits
+returned at one per cycle per subchannel with gaps, the APB polling and the
+pipeline.
+
+Each coherent test also prints the credit account of each subchannel and the
+worst arrival-to-admission, admission-to-dispatch and arrival-to-response
+cycles at its end. Cover points: each request kind sent, a coherent request
+admitted into a pool full of best-effort reads, a quiesce with credits
+unspent, and a reset with coherent requests in flight.

@@ -1,0 +1,319 @@
+// Testbench environment
+
+class lmf_env;
+  lmf_cfg_t cfg;
+  string build_name;
+  virtual lmf_sys_if sys;
+  virtual lmf_evt_if events;
+  lmf_line_ref line_ref;
+  axi_master master[NumAxiPorts];
+  be_model backend[NumSubch];
+  apb_driver apb;
+  coh_home home;
+
+  longint unsigned admits[NumSubch];
+  longint unsigned merges[NumSubch];
+  longint unsigned picks[NumSubch];
+  longint unsigned forwarded_picks[NumSubch];
+
+  // Cycles without a pick, by what the bench sees at the time
+  longint unsigned no_pick_no_credit[NumSubch];
+  longint unsigned no_pick_pool_empty[NumSubch];
+  longint unsigned no_pick_waiting[NumSubch];
+  longint unsigned pending_sum[NumSubch];
+  longint unsigned window_picks[NumSubch];
+  longint unsigned no_pick_bank_ready[NumSubch];
+  longint unsigned first_missed_pick[NumSubch];
+
+  // Entries the bench believes pending, from the event ports
+  bit entry_valid[NumSubch][PoolEntries];
+  int entry_bank[NumSubch][PoolEntries];
+  longint unsigned entry_admitted[NumSubch][PoolEntries];
+  longint unsigned bank_picked[NumSubch][NumBanks];
+
+  // ROB lines held per port and half, counted from admissions to the end of
+  // each line request on R, so it includes lines already in the R buffer
+  longint unsigned rob_admits[NumAxiPorts][NumSubch];
+  longint unsigned rob_held_sum[NumAxiPorts][NumSubch];
+  int progress_interval = 2000;
+  int resets;
+  bit in_reset;
+
+  function new(lmf_cfg_t cfg, string build_name, virtual lmf_sys_if sys, virtual lmf_evt_if events,
+               virtual lmf_axi_if axi[NumAxiPorts], virtual lmf_be_if be[NumSubch],
+               virtual lmf_apb_if apb_vif);
+    this.cfg = cfg;
+    this.build_name = build_name;
+    this.sys = sys;
+    this.events = events;
+    line_ref = new();
+    for (int port = 0; port < NumAxiPorts; port++) master[port] = new(port, axi[port], line_ref);
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      backend[subch] = new(subch, be[subch], int'(cfg.be_credits));
+    end
+    apb  = new(apb_vif);
+    home = new(line_ref, events, cfg.coh_en, int'(cfg.coh_credits));
+  endfunction
+
+  function longint unsigned cycle();
+    return sys.cycle;
+  endfunction
+
+  task start();
+    foreach (master[port]) master[port].run();
+  endtask
+
+  // Load the reset values of the programmable fields into the model
+  function void load_model_config();
+    map_regs_t   map;
+    admit_regs_t admit;
+    sched_regs_t sched;
+    port_regs_t  ports;
+    map = map_regs_default();
+    ports = port_regs_default();
+    admit = admit_regs_default(cfg);
+    sched = sched_regs_default();
+    line_ref.regs = map;
+    lmf_model_set_map(map.subch_bit, map.rank_bit[0], map.bank_group_bit[0], map.bank_group_bit[1],
+                      map.bank_group_bit[2], map.bank_bit[0], map.bank_bit[1], map.column_bit[0],
+                      map.column_bit[1], map.column_bit[2], map.column_bit[3], map.column_bit[4],
+                      map.column_bit[5], map.row_bits, map.bank_group_hash[0],
+                      map.bank_group_hash[1], map.bank_group_hash[2], map.bank_hash[0],
+                      map.bank_hash[1]);
+    for (int cls = 0; cls < NumClasses; cls++) begin
+      lmf_model_set_class(cls, admit.reserve[cls], $signed(admit.alpha_exp[cls]));
+    end
+    lmf_model_set_sched(sched.write_high, sched.write_low, sched.min_batch, sched.mode_timeout,
+                        sched.bank_gap, sched.starve_threshold, sched.wait_limit,
+                        admit.bank_queue_max);
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      lmf_model_set_rob_limit(port, admit.rob_limit[port]);
+      lmf_model_set_rt_level(port, ports.rt_qos_level[port]);
+    end
+  endfunction
+
+  // Everything seen at one edge, in a fixed order for the model
+  function void sample_edge();
+    longint unsigned now = sys.cycle;
+    admit_evt_t admit;
+    pick_evt_t pick;
+    bit command_expected;
+    bit block_reset;
+    int rc;
+
+    // Start of a block reset
+    block_reset = !sys.rst_n || sys.reset_pulse;
+    sys.reset_pulse = 1'b0;
+    if (block_reset && !in_reset) begin
+      resets++;
+      foreach (master[port]) master[port].abort();
+      if (!home.in_reset) home.enter_reset();
+      lmf_model_reset(now);
+      load_model_config();
+    end
+    in_reset = !sys.rst_n;
+    home.sample_requests(now);
+
+    if (sys.rst_n) begin
+      foreach (master[port]) master[port].sample_requests(now);
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        admit = events.admit_evt[subch];
+        if (admit.valid === 1'b1) begin
+          admits[subch]++;
+          if (admit.merged) merges[subch]++;
+          else track_admit(subch, admit, now);
+          if (!admit.write && admit.source < NumAxiPorts) rob_admits[admit.source][subch]++;
+          rc = lmf_model_admit(
+              subch,
+              admit.entry,
+              admit.cls,
+              admit.source,
+              admit.line,
+              admit.write,
+              admit.merged,
+              admit.forwarded,
+              admit.target,
+              admit.rob_tag,
+              admit.id,
+              now
+          );
+          check_model(rc, $sformatf("admit subch %0d", subch));
+        end
+        pick = events.pick_evt[subch];
+        if (pick.valid === 1'b1) begin
+          picks[subch]++;
+          if (pick.forwarded) forwarded_picks[subch]++;
+          track_pick(subch, pick, now);
+          cover_hit($sformatf("pick_tier%0d_mode%0d", pick.tier, pick.mode));
+          rc = lmf_model_pick(subch, pick.entry, pick.tier, pick.forwarded, pick.mode, now);
+          check_model(rc, $sformatf("pick subch %0d", subch));
+        end
+
+        pending_sum[subch] += admits[subch] - merges[subch] - picks[subch];
+        foreach (master[port]) begin
+          rob_held_sum[port][subch] += rob_admits[port][subch] - master[port].runs_done[subch];
+        end
+        if (pick.valid !== 1'b1) begin
+          if (backend[subch].credits_held == 0) no_pick_no_credit[subch]++;
+          else if (admits[subch] - merges[subch] <= picks[subch]) no_pick_pool_empty[subch]++;
+          else no_pick_waiting[subch]++;
+          if (ready_entry_waiting(subch, now)) begin
+            no_pick_bank_ready[subch]++;
+            if (first_missed_pick[subch] == 0) first_missed_pick[subch] = now;
+          end
+        end
+
+        // A command goes out exactly with a pick that is not forwarded
+        command_expected = pick.valid === 1'b1 && pick.forwarded !== 1'b1;
+        if (command_expected != (backend[subch].vif.cmd_valid === 1'b1)) begin
+          error($sformatf(
+                "subch %0d: pick event valid=%0d forwarded=%0d with be_cmd_valid=%0d",
+                subch,
+                pick.valid,
+                pick.forwarded,
+                backend[subch].vif.cmd_valid
+                ));
+        end
+      end
+    end
+    foreach (backend[subch]) backend[subch].sample_edge(now, block_reset);
+    home.sample_responses(now);
+    if (sys.rst_n) foreach (master[port]) master[port].sample_responses(now);
+
+    if (progress_interval > 0 && now % progress_interval == 0 && now > 0) progress();
+  endfunction
+
+  function void track_admit(int subch, admit_evt_t admit, longint unsigned now);
+    int decoded_subch;
+    dram_addr_t dram;
+    bit beyond;
+    line_ref.decode(admit.line, decoded_subch, dram, beyond);
+    entry_valid[subch][admit.entry] = 1;
+    entry_bank[subch][admit.entry] = int'(bank_of(dram));
+    entry_admitted[subch][admit.entry] = now;
+  endfunction
+
+  function void track_pick(int subch, pick_evt_t pick, longint unsigned now);
+    if (entry_valid[subch][pick.entry]) begin
+      bank_picked[subch][entry_bank[subch][pick.entry]] = now;
+    end
+    entry_valid[subch][pick.entry] = 0;
+  endfunction
+
+  // An entry that has waited through the pick pipeline while its bank was
+  // free in the back end and not picked within the bank gap. The slack covers
+  // the pipeline, so a hit here is a missed pick rather than a slow one.
+  function bit ready_entry_waiting(int subch, longint unsigned now);
+    int bank;
+    int slack = 4;
+    int gap = int'(sched_regs_default().bank_gap);
+    for (int entry = 0; entry < PoolEntries; entry++) begin
+      if (!entry_valid[subch][entry] || entry_admitted[subch][entry] + slack > now) continue;
+      bank = entry_bank[subch][entry];
+      if (!backend[subch].bank_free(bank, now - slack) || !backend[subch].bank_free(bank, now))
+        continue;
+      if (bank_picked[subch][bank] + longint'(gap + slack) >= now) continue;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Restart the counters of a measuring window
+  function void start_window();
+    foreach (picks[subch]) begin
+      window_picks[subch] = picks[subch];
+      no_pick_no_credit[subch] = 0;
+      no_pick_pool_empty[subch] = 0;
+      no_pick_waiting[subch] = 0;
+      no_pick_bank_ready[subch] = 0;
+      pending_sum[subch] = 0;
+      foreach (master[port]) rob_held_sum[port][subch] = 0;
+    end
+  endfunction
+
+  // Back-end outputs for the next cycle, driven just after the rising edge
+  function void drive();
+    foreach (backend[subch]) backend[subch].drive();
+    home.drive();
+  endfunction
+
+  // Interrupt output of the block, as sampled at the last falling edge
+  function bit irq();
+    return apb.vif.irq === 1'b1;
+  endfunction
+
+  function void progress();
+    string line;
+    line = $sformatf("[%0d] reads", sys.cycle);
+    foreach (master[port]) begin
+      line = {
+        line, $sformatf(" p%0d %0d/%0d", port, master[port].reads_done, master[port].reads_accepted)
+      };
+    end
+    line = {line, " commands"};
+    foreach (backend[subch]) line = {line, $sformatf(" %0d", backend[subch].commands)};
+    line = {line, $sformatf(" errors %0d", error_count)};
+    $display("%s", line);
+  endfunction
+
+  task wait_cycles(int count);
+    repeat (count) @(posedge sys.clk);
+  endtask
+
+  // Pulse the block reset; the back ends keep running. Both edges of rst_n
+  // fall between clock edges, because assertion is asynchronous in the block.
+  task reset_block(int cycles);
+    @(posedge sys.clk);
+    #(between_edges());
+    sys.rst_n = 1'b0;
+    repeat (cycles) @(posedge sys.clk);
+    #(between_edges());
+    sys.rst_n = 1'b1;
+    @(posedge sys.clk);
+  endtask
+
+  // A delay after a rising edge that avoids both clock edges, so that no
+  // sample races the change
+  function int between_edges();
+    int delay = $urandom_range(ClockHalfPeriod * 2 - 2, 1);
+    return (delay >= ClockHalfPeriod) ? delay + 1 : delay;
+  endfunction
+
+  task wait_open(int limit = 2000);
+    int waited = 0;
+    while (!(backend[0].block_open && backend[1].block_open) && waited < limit) begin
+      @(posedge sys.clk);
+      waited++;
+    end
+    if (waited >= limit) error("back ends never became idle after reset");
+  endtask
+
+  function bit quiet();
+    foreach (master[port]) if (!master[port].quiet()) return 0;
+    foreach (backend[subch]) if (!backend[subch].holds_nothing()) return 0;
+    return 1;
+  endfunction
+
+  // Wait until every issued burst is answered
+  task wait_quiet(longint unsigned limit, string what);
+    longint unsigned start = sys.cycle;
+    while (!quiet() && sys.cycle - start < limit) @(posedge sys.clk);
+    if (!quiet()) begin
+      error($sformatf("%s: traffic still outstanding after %0d cycles", what, limit));
+      foreach (master[port]) master[port].report_outstanding();
+    end else begin
+      $display("[%0d] %s: quiet", sys.cycle, what);
+    end
+  endtask
+endclass
+
+virtual class lmf_test;
+  string name;
+  longint unsigned budget = 100000;
+
+  // Knobs set before the first reset
+  virtual function void configure(lmf_env env);
+  endfunction
+
+  pure virtual task run(lmf_env env);
+endclass

@@ -1,0 +1,72 @@
+// Reference model imports
+
+// Session
+import "DPI-C" function void lmf_model_init(input int build_min, input int seed);
+import "DPI-C" function void lmf_model_reset(input longint cycle);
+import "DPI-C" function int lmf_model_final(input longint cycle);
+import "DPI-C" function int lmf_model_error_count();
+import "DPI-C" function int lmf_model_occupancy(input int subch, input int cls);
+
+// Programmable fields, loaded at reset and after each accepted register write
+import "DPI-C" function void lmf_model_set_map(
+  input int subch_bit, input int rank_bit,
+  input int bank_group_bit0, input int bank_group_bit1, input int bank_group_bit2,
+  input int bank_bit0, input int bank_bit1,
+  input int column_bit0, input int column_bit1, input int column_bit2,
+  input int column_bit3, input int column_bit4, input int column_bit5,
+  input int row_bits,
+  input int bank_group_hash0, input int bank_group_hash1, input int bank_group_hash2,
+  input int bank_hash0, input int bank_hash1);
+import "DPI-C" function void lmf_model_set_class(
+  input int cls, input int reserve, input int alpha_exp);
+import "DPI-C" function void lmf_model_set_sched(
+  input int write_high, input int write_low, input int min_batch, input int mode_timeout,
+  input int bank_gap, input int starve_threshold, input int wait_limit, input int bank_queue_max);
+import "DPI-C" function void lmf_model_set_rob_limit(input int port, input int limit);
+import "DPI-C" function void lmf_model_set_rt_level(input int port, input int level);
+
+// AXI handshakes, seen at the ports
+import "DPI-C" function int lmf_model_ar(
+  input int port, input int id, input longint addr, input int len, input int size,
+  input int burst, input int lock, input int cache, input int qos, input longint cycle);
+import "DPI-C" function int lmf_model_aw(
+  input int port, input int id, input longint addr, input int len, input int size,
+  input int burst, input int lock, input int cache, input int qos, input longint cycle);
+import "DPI-C" function int lmf_model_w(
+  input int port, input bit [511:0] data, input bit [63:0] strb, input int last,
+  input longint cycle);
+import "DPI-C" function int lmf_model_r(
+  input int port, input int id, input bit [511:0] data, input int resp, input int last,
+  input longint cycle);
+import "DPI-C" function int lmf_model_b(
+  input int port, input int id, input int resp, input longint cycle);
+
+// Event ports
+import "DPI-C" function int lmf_model_admit(
+  input int subch, input int entry, input int cls, input int source, input longint line,
+  input int write, input int merged, input int forwarded, input int target, input int rob_tag,
+  input int id, input longint cycle);
+import "DPI-C" function int lmf_model_pick(
+  input int subch, input int entry, input int tier, input int forwarded, input int mode,
+  input longint cycle);
+
+// Back-end interface
+import "DPI-C" function int lmf_model_be_cmd(
+  input int subch, input int write, input int rank, input int bank_group, input int bank,
+  input int row, input int column, input int tag, input int last_to_bank, input int urgent,
+  input bit [511:0] data, input bit [63:0] mask, input longint cycle);
+import "DPI-C" function int lmf_model_be_ret(
+  input int subch, input int tag, input bit [511:0] data, input int error, input longint cycle);
+import "DPI-C" function void lmf_model_be_evt(
+  input int subch, input int rank, input int bank_group, input int bank, input int row_open,
+  input int row, input int busy, input longint cycle);
+import "DPI-C" function void lmf_model_refresh(
+  input int subch, input int rank, input int busy, input longint cycle);
+import "DPI-C" function void lmf_model_be_idle(input int subch, input int idle, input longint cycle);
+
+// Coherent port
+import "DPI-C" function int lmf_model_coh_req(
+  input int op, input int tag, input longint line, input bit [511:0] data,
+  input bit [63:0] mask, input longint cycle);
+import "DPI-C" function int lmf_model_coh_rsp(
+  input int op, input int tag, input bit [511:0] data, input int error, input longint cycle);

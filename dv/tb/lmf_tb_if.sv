@@ -1,0 +1,89 @@
+// Testbench interfaces
+
+interface lmf_sys_if (
+    input logic clk
+);
+  logic rst_n;
+  longint unsigned cycle = 0;
+
+  // Catch a reset pulse that falls between two falling edges
+  bit reset_pulse = 1'b0;
+  always @(negedge rst_n) reset_pulse = 1'b1;
+
+  // Count edges with a nonblocking update so that every process woken by an
+  // edge reads the same number.
+  always @(posedge clk) cycle <= cycle + 1;
+endinterface
+
+interface lmf_axi_if (
+    input logic clk,
+    input logic rst_n
+);
+  import lmf_pkg::*;
+
+  axi_ax_t aw;
+  logic    awvalid_drive = 1'b0;
+  logic    awvalid;
+  logic    awready;
+  axi_w_t  w;
+  logic    wvalid_drive = 1'b0;
+  logic    wvalid;
+  logic    wready;
+  axi_b_t  b;
+  logic    bvalid;
+  logic    bready = 1'b0;
+  axi_ax_t ar;
+  logic    arvalid_drive = 1'b0;
+  logic    arvalid;
+  logic    arready;
+  axi_r_t  r;
+  logic    rvalid;
+  logic    rready = 1'b0;
+
+  // Hold every valid low during reset; a transfer queued across reset is
+  // then offered in the first cycle after rst_n rises.
+  assign awvalid = awvalid_drive & rst_n;
+  assign wvalid  = wvalid_drive & rst_n;
+  assign arvalid = arvalid_drive & rst_n;
+endinterface
+
+interface lmf_be_if (
+    input logic clk,
+    input logic rst_n
+);
+  import lmf_pkg::*;
+
+  logic                   cmd_valid;
+  be_cmd_t                cmd;
+  logic                   cmd_credit = 1'b0;
+  logic                   ret_valid = 1'b0;
+  be_ret_t                ret;
+  logic                   evt_valid = 1'b0;
+  be_evt_t                evt;
+  logic    [NumRanks-1:0] refresh_busy = '0;
+  logic                   idle = 1'b1;
+endinterface
+
+interface lmf_apb_if (
+    input logic clk,
+    input logic rst_n
+);
+  logic        psel = 1'b0;
+  logic        penable = 1'b0;
+  logic        pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [ 3:0] pstrb = '0;
+  logic [ 2:0] pprot = '0;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+  logic        irq;
+endinterface
+
+interface lmf_evt_if;
+  import lmf_pkg::*;
+
+  admit_evt_t [NumSubch-1:0] admit_evt;
+  pick_evt_t  [NumSubch-1:0] pick_evt;
+endinterface

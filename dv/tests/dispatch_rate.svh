@@ -1,0 +1,82 @@
+// Sustained dispatch of random reads
+
+class dispatch_rate_test extends lmf_test;
+  int  warmup = 2000;
+  int  window = 10000;
+  real target = 0.97;
+
+  function new();
+    name   = "dispatch_rate";
+    budget = 60000;
+  endfunction
+
+  virtual function void configure(lmf_env env);
+    foreach (env.master[port]) begin
+      env.master[port].check_data = 1;
+      env.master[port].rready_percent = 100;
+    end
+    foreach (env.backend[subch]) begin
+      env.backend[subch].credit_delay_min = 1;
+      env.backend[subch].credit_delay_max = 2;
+      env.backend[subch].busy_cycles = 4;
+      env.backend[subch].row_miss_extra = 4;
+      env.backend[subch].latency_min = 10;
+      env.backend[subch].latency_max = 40;
+    end
+    $display("dispatch_rate: credit delay 1 to 2, bank busy 4 plus 4 on a row miss");
+    $display("dispatch_rate: read latency 10 to 40 cycles");
+  endfunction
+
+  // Keep every port's AR queue full for the whole window
+  task feed(lmf_env env, read_gen gen, longint unsigned stop_cycle);
+    while (env.cycle() < stop_cycle) begin
+      foreach (env.master[port]) begin
+        while (env.master[port].ar_queued < 16) begin
+          axi_burst b = gen.single_line(gen.random_line());
+          b.delay = 0;
+          env.master[port].read(b);
+        end
+      end
+      env.wait_cycles(4);
+    end
+  endtask
+
+  virtual task run(lmf_env env);
+    read_gen gen = new(env.line_ref);
+    admit_regs_t admit = admit_regs_default(env.cfg);
+    longint unsigned start;
+    real rate;
+    gen.id_max = 255;
+    start = env.cycle();
+    fork
+      feed(env, gen, start + warmup + window);
+    join_none
+    env.wait_cycles(warmup);
+    env.start_window();
+    env.wait_cycles(window);
+
+    // Report the rate and where the cycles without a pick went
+    foreach (env.picks[subch]) begin
+      rate = real'(env.picks[subch] - env.window_picks[subch]) / real'(window);
+      $display("dispatch_rate: subch %0d %0.3f picks per cycle over %0d cycles, target %0.2f",
+               subch, rate, window, target);
+      $display("dispatch_rate: subch %0d without a pick: %0d cycles short of credit,", subch,
+               env.no_pick_no_credit[subch]);
+      $display("dispatch_rate: subch %0d   %0d with an empty pool, %0d with entries waiting",
+               subch, env.no_pick_pool_empty[subch], env.no_pick_waiting[subch]);
+      $display("dispatch_rate: subch %0d   %0d of them with an entry on a free bank", subch,
+               env.no_pick_bank_ready[subch]);
+      foreach (env.master[port]) begin
+        $display("dispatch_rate: subch %0d port %0d holds %0.1f ROB lines on average, limit %0d",
+                 subch, port, real'(env.rob_held_sum[port][subch]) / real'(window),
+                 admit.rob_limit[port]);
+      end
+      $display("dispatch_rate: subch %0d holds %0.1f entries on average", subch,
+               real'(env.pending_sum[subch]) / real'(window));
+      if (rate < target) begin
+        error($sformatf("dispatch_rate: subch %0d at %0.3f, below %0.2f", subch, rate, target));
+      end
+    end
+    env.wait_quiet(20000, "dispatch_rate");
+  endtask
+endclass

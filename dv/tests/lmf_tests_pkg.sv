@@ -1,0 +1,210 @@
+// Luskentyre-MCFE tests
+
+package lmf_tests_pkg;
+  import lmf_pkg::*;
+  import lmf_tb_pkg::*;
+
+  `include "lmf_read_gen.svh"
+  `include "rd_smoke.svh"
+  `include "rd_random.svh"
+  `include "rd_narrow_wrap.svh"
+  `include "rd_errors.svh"
+  `include "reset_mid_traffic.svh"
+  `include "idle_latency.svh"
+  `include "dispatch_rate.svh"
+  `include "rob_limits.svh"
+  `include "random_start.svh"
+  `include "lmf_wr_gen.svh"
+  `include "wr_random.svh"
+  `include "wr_idle_latency.svh"
+  `include "wr_same_line.svh"
+  `include "wr_same_cycle.svh"
+  `include "wr_partial_read.svh"
+  `include "wr_narrow_wrap.svh"
+  `include "wr_data_stall.svh"
+  `include "wr_drain_urgent.svh"
+  `include "wr_mode_deadlock.svh"
+  `include "wr_reset.svh"
+  `include "wr_forward_burst.svh"
+  `include "wr_starve_pinned.svh"
+  `include "csr_regs.svh"
+  `include "csr_refuse.svh"
+  `include "csr_errors.svh"
+  `include "csr_reset.svh"
+  `include "quiesce_remap.svh"
+  `include "quiesce_wdata.svh"
+  `include "coh_base.svh"
+  `include "coh_smoke.svh"
+  `include "coh_random.svh"
+  `include "coh_starve.svh"
+  `include "coh_pool_full.svh"
+  `include "coh_quiesce.svh"
+  `include "coh_errors.svh"
+  `include "coh_reset.svh"
+
+  function automatic lmf_test create_test(string name);
+    rd_smoke_test rd_smoke;
+    rd_random_test rd_random;
+    rd_backpressure_test rd_backpressure;
+    be_credit_starve_test be_credit_starve;
+    refresh_test refresh;
+    rd_narrow_wrap_test rd_narrow_wrap;
+    rd_errors_test rd_errors;
+    reset_mid_traffic_test reset_mid_traffic;
+    idle_latency_test idle_latency;
+    dispatch_rate_test dispatch_rate;
+    rob_limits_test rob_limits;
+    random_start_test random_start;
+    case (name)
+      "rd_smoke": begin
+        rd_smoke = new();
+        return rd_smoke;
+      end
+      "rd_random": begin
+        rd_random = new();
+        return rd_random;
+      end
+      "rd_backpressure": begin
+        rd_backpressure = new();
+        return rd_backpressure;
+      end
+      "be_credit_starve": begin
+        be_credit_starve = new();
+        return be_credit_starve;
+      end
+      "refresh": begin
+        refresh = new();
+        return refresh;
+      end
+      "rd_narrow_wrap": begin
+        rd_narrow_wrap = new();
+        return rd_narrow_wrap;
+      end
+      "rd_errors": begin
+        rd_errors = new();
+        return rd_errors;
+      end
+      "reset_mid_traffic": begin
+        reset_mid_traffic = new();
+        return reset_mid_traffic;
+      end
+      "idle_latency": begin
+        idle_latency = new();
+        return idle_latency;
+      end
+      "dispatch_rate": begin
+        dispatch_rate = new();
+        return dispatch_rate;
+      end
+      "rob_limits": begin
+        rob_limits = new();
+        return rob_limits;
+      end
+      "random_start": begin
+        random_start = new();
+        return random_start;
+      end
+      "wr_random": begin
+        wr_random_test test = new();
+        return test;
+      end
+      "wr_idle_latency": begin
+        wr_idle_latency_test test = new();
+        return test;
+      end
+      "wr_same_line": begin
+        wr_same_line_test test = new();
+        return test;
+      end
+      "wr_same_cycle": begin
+        wr_same_cycle_test test = new();
+        return test;
+      end
+      "wr_partial_read": begin
+        wr_partial_read_test test = new();
+        return test;
+      end
+      "wr_narrow_wrap": begin
+        wr_narrow_wrap_test test = new();
+        return test;
+      end
+      "wr_data_stall": begin
+        wr_data_stall_test test = new();
+        return test;
+      end
+      "wr_drain_urgent": begin
+        wr_drain_urgent_test test = new();
+        return test;
+      end
+      "wr_mode_deadlock": begin
+        wr_mode_deadlock_test test = new();
+        return test;
+      end
+      "wr_reset": begin
+        wr_reset_test test = new();
+        return test;
+      end
+      "wr_forward_burst": begin
+        wr_forward_burst_test test = new();
+        return test;
+      end
+      "wr_starve_pinned": begin
+        wr_starve_pinned_test test = new();
+        return test;
+      end
+      "csr_regs": begin
+        csr_regs_test test = new();
+        return test;
+      end
+      "csr_refuse": begin
+        csr_refuse_test test = new();
+        return test;
+      end
+      "csr_errors": begin
+        csr_errors_test test = new();
+        return test;
+      end
+      "csr_reset": begin
+        csr_reset_test test = new();
+        return test;
+      end
+      "quiesce_remap": begin
+        quiesce_remap_test test = new();
+        return test;
+      end
+      "quiesce_wdata": begin
+        quiesce_wdata_test test = new();
+        return test;
+      end
+      "coh_smoke": begin
+        coh_smoke_test test = new();
+        return test;
+      end
+      "coh_random": begin
+        coh_random_test test = new();
+        return test;
+      end
+      "coh_starve": begin
+        coh_starve_test test = new();
+        return test;
+      end
+      "coh_pool_full": begin
+        coh_pool_full_test test = new();
+        return test;
+      end
+      "coh_quiesce": begin
+        coh_quiesce_test test = new();
+        return test;
+      end
+      "coh_errors": begin
+        coh_errors_test test = new();
+        return test;
+      end
+      "coh_reset": begin
+        coh_reset_test test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage
