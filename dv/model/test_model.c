@@ -1,0 +1,376 @@
+// Reference model self-test
+
+#include <stdio.h>
+#include <string.h>
+
+#include "lmf_model.h"
+
+static int failures;
+static int checks;
+
+#define EXPECT(condition)                                                       \
+  do {                                                                          \
+    checks++;                                                                   \
+    if (!(condition)) {                                                         \
+      failures++;                                                               \
+      printf("test_model: FAIL %s:%d: %s\n", __FILE__, __LINE__, #condition); \
+    }                                                                           \
+  } while (0)
+
+struct line_words {
+  uint32_t data[16];
+  uint32_t mask[2];
+};
+
+static void fill(struct line_words *words, const uint8_t bytes[64], uint64_t mask) {
+  memset(words, 0, sizeof(*words));
+  for (int k = 0; k < 64; k++) words->data[k / 4] |= (uint32_t)bytes[k] << (8 * (k % 4));
+  words->mask[0] = (uint32_t)mask;
+  words->mask[1] = (uint32_t)(mask >> 32);
+}
+
+static void pattern(uint8_t bytes[64], uint8_t seed) {
+  for (int k = 0; k < 64; k++) bytes[k] = (uint8_t)(seed + 3 * k);
+}
+
+// Address map, hash and capacity
+static void test_map(void) {
+  struct lmf_map map;
+  struct lmf_dram dram;
+  uint64_t line = 1ull | (0x2Aull << 1) | (5ull << 7) | (2ull << 10) | (1ull << 12) | (0x1234ull << 13);
+
+  printf("test_model: address map and hash\n");
+  lmf_map_default(&map);
+  lmf_map_line(&map, line, &dram);
+  EXPECT(dram.subch == 1 && dram.column == 0x2A && dram.bank_group == 5 && dram.bank == 2);
+  EXPECT(dram.rank == 1 && dram.row == 0x1234 && !dram.beyond);
+  EXPECT(lmf_dram_key(&dram) == ((1ull << 30) | (1ull << 29) | (5ull << 26) | (2ull << 24) |
+                                 (0x1234ull << 6) | 0x2A));
+  EXPECT(lmf_bank_index(&dram) == ((1 << 5) | (5 << 2) | 2));
+
+  // Row 0x1234 has bit 2 set and an even count in bits 4 and 5
+  map.bank_group_hash[0] = 0x1;
+  map.bank_hash[1] = 0x30;
+  lmf_map_line(&map, line, &dram);
+  EXPECT(dram.bank_group == 5 && dram.bank == 2);
+  map.bank_group_hash[0] = 0x4;
+  map.bank_hash[1] = 0x10;
+  lmf_map_line(&map, line, &dram);
+  EXPECT(dram.bank_group == 4 && dram.bank == 0);
+
+  // Capacity at 18 and 16 row bits
+  lmf_map_default(&map);
+  lmf_map_line(&map, 1ull << 30, &dram);
+  EXPECT(!dram.beyond && dram.row == 1u << 17);
+  lmf_map_line(&map, 1ull << 31, &dram);
+  EXPECT(dram.beyond);
+  map.row_bits = 16;
+  lmf_map_line(&map, 1ull << 29, &dram);
+  EXPECT(dram.beyond);
+  lmf_map_line(&map, 1ull << 28, &dram);
+  EXPECT(!dram.beyond && dram.row == 1u << 15);
+
+  // A map with the subchannel on top compresses the row below it
+  map.subch_bit = 33;
+  map.rank_bit = 0;
+  for (int i = 0; i < 3; i++) map.bank_group_bit[i] = 1 + i;
+  for (int i = 0; i < 2; i++) map.bank_bit[i] = 4 + i;
+  for (int i = 0; i < 6; i++) map.column_bit[i] = 6 + i;
+  map.row_bits = 18;
+  lmf_map_line(&map, (1ull << 33) | (0x5ull << 12) | 0x3, &dram);
+  EXPECT(dram.subch == 1 && dram.rank == 1 && dram.bank_group == 1 && dram.row == 5 && !dram.beyond);
+}
+
+// Initial contents of an unwritten line
+static void test_pattern(void) {
+  printf("test_model: initial pattern\n");
+  EXPECT(lmf_init_byte(0, 0) == 0 && lmf_init_byte(0, 8) == 37 && lmf_init_byte(0, 63) == 3);
+  EXPECT(lmf_init_byte(1, 0) == 0x15 && lmf_init_byte(1, 1) == 0x7C && lmf_init_byte(1, 7) == 0x9E);
+  EXPECT(lmf_init_byte(1, 8) == 0x3A);
+}
+
+// Class rule with positive and negative exponents
+static void test_class(void) {
+  int reserve[4] = {16, 4, 4, 4};
+  int alpha[4] = {0, 0, 0, 0};
+  int occupancy[4] = {0, 4, 10, 0};
+
+  printf("test_model: class rule\n");
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+  alpha[2] = -3;
+  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+  occupancy[2] = 7;
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+
+  // F = 9 and u = 1 at 2^-3 admits because 8 < 9
+  occupancy[2] = 5;
+  occupancy[3] = 30;
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+  occupancy[3] = 31;
+  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+
+  // Below the reserve always admits
+  occupancy[1] = 3;
+  occupancy[3] = 40;
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 1, 1));
+  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 3, 1));
+
+  // u < 8 F at 2^3
+  alpha[3] = 3;
+  occupancy[2] = 4;
+  occupancy[3] = 4 + 31;
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 3, 1));
+  occupancy[3] = 4 + 32;
+  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 3, 1));
+}
+
+// WRAP order, narrow runs and burst errors
+static void test_split(void) {
+  static struct lmf_split split;
+
+  printf("test_model: burst split\n");
+  EXPECT(lmf_split_burst(0x60, 3, 5, LMF_BURST_WRAP, &split) == 0);
+  EXPECT(split.runs == 3 && split.beats == 4);
+  EXPECT(split.run[0].line == 1 && split.run[0].beats == 1);
+  EXPECT(split.run[1].line == 0 && split.run[1].beats == 2);
+  EXPECT(split.run[2].line == 1 && split.run[2].beats == 1);
+  EXPECT(split.lanes[0] == 0xffffffff00000000ull && split.lanes[1] == 0xffffffffull);
+  EXPECT(split.beat_run[2] == 1 && split.beat_run[3] == 2);
+
+  EXPECT(lmf_split_burst(0x1030, 7, 4, LMF_BURST_INCR, &split) == 0);
+  EXPECT(split.runs == 3 && split.run[0].line == 0x40 && split.run[0].beats == 1);
+  EXPECT(split.run[1].line == 0x41 && split.run[1].beats == 4 && split.run[2].beats == 3);
+  EXPECT(split.lanes[0] == 0xffffull << 48);
+
+  EXPECT(lmf_split_burst(0x1005, 1, 3, LMF_BURST_INCR, &split) == 0);
+  EXPECT(split.runs == 1 && split.lanes[0] == 0xe0ull && split.lanes[1] == 0xff00ull);
+
+  EXPECT(lmf_split_burst(0x1080, 3, 6, LMF_BURST_WRAP, &split) == 0);
+  EXPECT(split.runs == 4 && split.run[0].line == 0x42 && split.run[1].line == 0x43);
+  EXPECT(split.run[2].line == 0x40 && split.run[3].line == 0x41 && split.lanes[2] == ~0ull);
+
+  EXPECT(lmf_split_burst(0x1000, 0, 6, LMF_BURST_FIXED, &split) == 1);
+  EXPECT(lmf_split_burst(0x1000, 2, 6, LMF_BURST_WRAP, &split) == 1);
+  EXPECT(lmf_split_burst(0x1010, 1, 5, LMF_BURST_WRAP, &split) == 1);
+  EXPECT(lmf_split_burst(0xfc0, 1, 6, LMF_BURST_INCR, &split) == 1);
+  EXPECT(lmf_split_burst(0xf80, 1, 6, LMF_BURST_INCR, &split) == 0);
+  EXPECT(lmf_split_burst(0x1000, 0, 7, LMF_BURST_INCR, &split) == 1);
+}
+
+// Drive the entry points through one line of subchannel 0
+#define LINE 0x100ull
+#define ADDR (LINE << 6)
+
+static void command(int write, int tag, const struct line_words *words, int64_t cycle) {
+  lmf_model_be_cmd(0, write, 0, 2, 0, 0, 0, tag, 0, 0, words->data, words->mask, cycle);
+}
+
+static void test_newest_write(void) {
+  struct line_words full, narrow, read_back, zero;
+  uint8_t first[64], second[64], expected[64];
+  int errors;
+
+  printf("test_model: newest write per byte\n");
+  lmf_model_quiet(1);
+  lmf_model_init(0, 1);
+
+  // Full write from port 0, narrow write from port 1 over bytes 8 to 11, read from port 2
+  pattern(first, 0x10);
+  pattern(second, 0x80);
+  fill(&full, first, ~0ull);
+  fill(&narrow, second, 0xf00ull);
+  memset(&zero, 0, sizeof(zero));
+  lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_aw(1, 2, ADDR + 8, 0, 2, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_ar(2, 3, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+
+  // Admission order: full write, read, narrow write
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
+  lmf_model_w(0, full.data, full.mask, 1, 102);
+  lmf_model_admit(0, 1, LMF_CLASS_BE, 2, LINE, 0, 0, 0, 0, 5, 3, 103);
+  lmf_model_admit(0, 2, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 104);
+  lmf_model_w(1, narrow.data, narrow.mask, 1, 104);
+  lmf_model_b(0, 1, LMF_RESP_OKAY, 106);
+  lmf_model_b(1, 2, LMF_RESP_OKAY, 106);
+  EXPECT(lmf_model_error_count() == 0);
+
+  // Dispatch in admission order
+  lmf_model_pick(0, 0, LMF_TIER_REST, 0, 0, 110);
+  command(1, 0, &full, 110);
+  lmf_model_pick(0, 1, LMF_TIER_REST, 0, 0, 115);
+  command(0, 5, &zero, 115);
+  lmf_model_pick(0, 2, LMF_TIER_REST, 0, 1, 120);
+  command(1, 0, &narrow, 120);
+  lmf_model_be_ret(0, 5, full.data, 0, 125);
+  EXPECT(lmf_model_error_count() == 0);
+
+  // The read sees the full write only
+  fill(&read_back, first, 0);
+  EXPECT(lmf_model_r(2, 3, read_back.data, LMF_RESP_OKAY, 1, 130) == 0);
+
+  // A second read now sees bytes 8 to 11 of the narrow write
+  lmf_model_ar(2, 4, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 140);
+  lmf_model_admit(0, 3, LMF_CLASS_BE, 2, LINE, 0, 0, 0, 0, 6, 4, 142);
+  lmf_model_pick(0, 3, LMF_TIER_REST, 0, 0, 150);
+  command(0, 6, &zero, 150);
+  memcpy(expected, first, 64);
+  memcpy(expected + 8, second + 8, 4);
+  fill(&read_back, expected, 0);
+  lmf_model_be_ret(0, 6, read_back.data, 0, 155);
+  EXPECT(lmf_model_error_count() == 0);
+
+  // Stale data in one byte is caught on R
+  errors = lmf_model_error_count();
+  fill(&read_back, first, 0);
+  EXPECT(lmf_model_r(2, 4, read_back.data, LMF_RESP_OKAY, 1, 160) != 0);
+  EXPECT(lmf_model_error_count() == errors + 1);
+  EXPECT(lmf_model_final(200) == errors + 1);
+}
+
+static void test_merge_and_forward(void) {
+  struct line_words low, middle, full, read_back, merged_line, zero;
+  uint8_t low_bytes[64], middle_bytes[64], full_bytes[64], expected[64];
+
+  printf("test_model: merge and forward\n");
+  lmf_model_init(0, 2);
+  pattern(low_bytes, 0x01);
+  pattern(middle_bytes, 0x41);
+  pattern(full_bytes, 0xa1);
+  fill(&low, low_bytes, 0xffffffffull);
+  fill(&middle, middle_bytes, 0xffffffffull << 16);
+  fill(&full, full_bytes, ~0ull);
+  memset(&zero, 0, sizeof(zero));
+
+  // Bytes 0 to 31 then 16 to 47, merged into one command
+  lmf_model_aw(0, 7, ADDR, 0, 5, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_admit(0, 4, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 7, 102);
+  lmf_model_w(0, low.data, low.mask, 1, 102);
+  lmf_model_aw(1, 8, ADDR + 16, 0, 6, LMF_BURST_INCR, 0, 2, 0, 103);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 1, LINE, 1, 1, 0, 4, 0, 8, 105);
+  lmf_model_w(1, middle.data, middle.mask, 1, 106);
+  memcpy(expected, low_bytes, 64);
+  memcpy(expected + 16, middle_bytes + 16, 32);
+  fill(&merged_line, expected, 0xffffffffffffull);
+  lmf_model_pick(0, 4, LMF_TIER_REST, 0, 0, 112);
+  command(1, 0, &merged_line, 112);
+  lmf_model_b(0, 7, LMF_RESP_OKAY, 113);
+  lmf_model_b(1, 8, LMF_RESP_OKAY, 113);
+  EXPECT(lmf_model_error_count() == 0);
+
+  // A full write serves a read from the write buffer
+  lmf_model_aw(0, 9, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 120);
+  lmf_model_admit(0, 5, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 9, 122);
+  lmf_model_w(0, full.data, full.mask, 1, 122);
+  lmf_model_ar(1, 9, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 123);
+  lmf_model_admit(0, 6, LMF_CLASS_BE, 1, LINE, 0, 0, 1, 5, 7, 9, 125);
+  lmf_model_pick(0, 6, LMF_TIER_HIT, 1, 0, 130);
+  lmf_model_pick(0, 5, LMF_TIER_REST, 0, 1, 131);
+  command(1, 0, &full, 131);
+  fill(&read_back, full_bytes, 0);
+  EXPECT(lmf_model_r(1, 9, read_back.data, LMF_RESP_OKAY, 1, 135) == 0);
+  lmf_model_b(0, 9, LMF_RESP_OKAY, 136);
+  EXPECT(lmf_model_final(200) == 0);
+}
+
+// A reset keeps dispatched writes and drops the rest
+static void test_reset(void) {
+  struct line_words low, high, read_back, zero;
+  uint8_t low_bytes[64], high_bytes[64], expected[64];
+
+  printf("test_model: reset keeps dispatched writes only\n");
+  lmf_model_init(0, 8);
+  pattern(low_bytes, 0x11);
+  pattern(high_bytes, 0x99);
+  fill(&low, low_bytes, 0xffffffffull);
+  fill(&high, high_bytes, 0xffffffffull << 32);
+  memset(&zero, 0, sizeof(zero));
+
+  // Bytes 0 to 31 reach the back end, bytes 32 to 63 do not
+  lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
+  lmf_model_w(0, low.data, low.mask, 1, 102);
+  lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 103);
+  lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 104);
+  lmf_model_w(1, high.data, high.mask, 1, 104);
+  lmf_model_pick(0, 0, LMF_TIER_REST, 0, 1, 110);
+  command(1, 0, &low, 110);
+  lmf_model_reset(112);
+  EXPECT(lmf_model_error_count() == 0);
+
+  // A read after reset sees the low half and the initial high half
+  for (int k = 0; k < 64; k++) expected[k] = k < 32 ? low_bytes[k] : lmf_init_byte(2ull << 26, k);
+  fill(&read_back, expected, 0);
+  lmf_model_ar(2, 3, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 130);
+  lmf_model_admit(0, 5, LMF_CLASS_BE, 2, LINE, 0, 0, 0, 0, 3, 3, 132);
+  lmf_model_pick(0, 5, LMF_TIER_REST, 0, 0, 140);
+  command(0, 3, &zero, 140);
+  EXPECT(lmf_model_be_ret(0, 3, read_back.data, 0, 150) == 0);
+  EXPECT(lmf_model_r(2, 3, read_back.data, LMF_RESP_OKAY, 1, 152) == 0);
+  EXPECT(lmf_model_final(200) == 0);
+}
+
+static void test_order_rules(void) {
+  struct line_words zero;
+
+  printf("test_model: hazard order, tiers and limits\n");
+  lmf_model_init(0, 3);
+  memset(&zero, 0, sizeof(zero));
+
+  // Picking the younger read of a line first is a hazard error
+  lmf_model_ar(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_ar(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 101);
+  lmf_model_admit(0, 0, LMF_CLASS_BE, 0, LINE, 0, 0, 0, 0, 0, 1, 102);
+  lmf_model_admit(0, 1, LMF_CLASS_BE, 0, LINE, 0, 0, 0, 0, 1, 1, 103);
+  EXPECT(lmf_model_pick(0, 1, LMF_TIER_REST, 0, 0, 110) != 0);
+
+  // An AXI entry cannot come from the coherent tier
+  lmf_model_init(0, 4);
+  lmf_model_ar(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_BE, 0, LINE, 0, 0, 0, 0, 0, 1, 102);
+  EXPECT(lmf_model_pick(0, 0, LMF_TIER_COH, 0, 0, 110) != 0);
+
+  // Reads of port 0 to subchannel 0 are admitted in split order
+  lmf_model_init(0, 5);
+  lmf_model_ar(0, 1, ADDR, 3, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  EXPECT(lmf_model_admit(0, 0, LMF_CLASS_BE, 0, LINE + 2, 0, 0, 0, 0, 0, 1, 102) != 0);
+
+  // The class rule is checked at the end of the admission cycle
+  lmf_model_init(0, 6);
+  lmf_model_set_class(LMF_CLASS_BE, 1, 5);
+  for (int line = 0; line < 12; line++) {
+    lmf_model_ar(0, 1, (LINE + 2 * (uint64_t)line) << 6, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100 + line);
+    lmf_model_admit(0, line, LMF_CLASS_BE, 0, LINE + 2 * (uint64_t)line, 0, 0, 0, 0, line, 1, 101 + line);
+  }
+  lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 150);
+  EXPECT(lmf_model_error_count() == 6);
+
+  // A pick of a coherent-tier entry while an older coherent entry was eligible
+  lmf_model_init(0, 7);
+  {
+    struct line_words read_words;
+    lmf_model_coh_req(LMF_COH_READ_LINE, 5, LINE, zero.data, zero.mask, 100);
+    lmf_model_coh_req(LMF_COH_READ_LINE, 6, LINE + 2, zero.data, zero.mask, 100);
+    lmf_model_admit(0, 0, LMF_CLASS_COH, 3, LINE, 0, 0, 0, 0, 0, 5, 102);
+    lmf_model_admit(0, 1, LMF_CLASS_COH, 3, LINE + 2, 0, 0, 0, 0, 1, 6, 103);
+    EXPECT(lmf_model_pick(0, 1, LMF_TIER_COH, 0, 0, 130) != 0);
+    lmf_model_be_cmd(0, 0, 0, 2, 0, 0, 1, 1, 0, 0, zero.data, zero.mask, 130);
+    memset(&read_words, 0, sizeof(read_words));
+    for (int k = 0; k < 64; k++) read_words.data[k / 4] |= (uint32_t)lmf_init_byte(2ull << 26 | 1, k) << (8 * (k % 4));
+    EXPECT(lmf_model_be_ret(0, 1, read_words.data, 0, 140) == 0);
+    EXPECT(lmf_model_coh_rsp(LMF_COH_READ_DATA, 6, read_words.data, 0, 141) == 0);
+  }
+  lmf_model_quiet(0);
+}
+
+int main(void) {
+  test_map();
+  test_pattern();
+  test_class();
+  test_split();
+  test_newest_write();
+  test_merge_and_forward();
+  test_reset();
+  test_order_rules();
+  printf("test_model: %d checks, %d failed\n", checks, failures);
+  return failures ? 1 : 0;
+}
