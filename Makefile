@@ -14,8 +14,9 @@ SUITE := dv/tests/suite.txt
 TOPS := lmf_top lmf_top_min
 
 include tools/flow.mk
+include tools/synth.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit model clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit model synth clean
 
 all: lint test elab
 
@@ -60,6 +61,13 @@ elab:
 	@for top in $(TOPS); do \
 	  echo "elab: $$top"; \
 	  $(call elab_check,$$top,$(OUT)/elab/$$top.log) || exit 1; \
+	done
+
+# Synthesize both builds at the slow corner, outside CI
+synth:
+	@for top in $(TOPS); do \
+	  echo "synth: $$top"; \
+	  $(call synth_top,$$top,$(OUT)/synth/$$top) || exit 1; \
 	done
 
 # Ordering models, outside CI
