@@ -27,29 +27,29 @@ First review
      - critical
      - A merge sets ``merge_pending`` on the target until the merged line's last
        beat is written. Qualify and select both mask it.
-     - Not yet in the suite: same-line writes from one to three ports with the
-       second AW swept across the target's pipeline, with the write path.
+     - ``wr_same_line``, ``wr_same_cycle``, ``coh_random``; assertions in the
+       hazard unit on merges into incomplete targets
    * - After reset the home node holds all 32 credits and sends nothing. IDLE
        needs every credit at the block, so it never rises and no register can
        be rewritten.
      - critical
      - Quiesce request output and a credit-return input per subchannel. IDLE's
        credit term is true in the min build.
-     - Not yet in the suite: comes with the coherent port.
+     - ``coh_quiesce`` (idle home node, after traffic, credits unspent),
+       ``quiesce_remap`` in both builds
    * - The forward buffer was checked for room at qualify, two cycles before
        select. A run of forwarded reads with returns every cycle overfills it.
      - critical
      - Forward-buffer lines are credits taken at select and returned when the
        line is written to the ROB.
-     - Assertion in the ROB on a push into a full forward buffer; the forwarding
-       test comes with the write path.
+     - ``wr_forward_burst``; assertion in the ROB on a push into a full forward
+       buffer
    * - A starvation-urgent write is pinned by a forwarded read that is itself a
        blocked row hit of the same bank. Nothing is picked from that bank again.
      - critical
      - Forwarded reads are never blocked by starvation and are allowed in either
        mode.
-     - Scheduler unit bench (``make unit``); the top-level sequence comes with
-       the write path.
+     - ``wr_starve_pinned`` in both builds; scheduler unit bench (``make unit``)
    * - Per-port ROB limits summing above a bank's AXI lines let two ports fill
        each other's bank with younger same-ID lines, and every AXI read hangs.
      - critical
@@ -69,7 +69,7 @@ First review
      - critical
      - A line request covers one unbroken run of beats, so such a burst requests
        its first line twice.
-     - ``rd_narrow_wrap``; writes come with the write path
+     - ``rd_narrow_wrap``, ``wr_narrow_wrap``
    * - Read queues of depth 4 admit 0.964 lines per subchannel per cycle even
        with an ideal downstream.
      - major
@@ -80,8 +80,8 @@ First review
      - major
      - AXI admission is refused for a bank holding ``bank_queue_max`` AXI
        entries (reset 16).
-     - The model checks the cap at every admission in every test; the coherent
-       latency run comes with the coherent port.
+     - The model checks the cap at every admission in every test;
+       ``coh_starve`` measures the coherent wait
 
 Second review
 -------------
@@ -100,23 +100,22 @@ Second review
      - critical
      - Mode decisions ignore writes that cannot be picked. Write mode ends,
        whatever the batch, when no write can be picked and a read is pending.
-     - Scheduler unit bench (``make unit``); the top-level sequence comes with
-       the write path.
+     - ``wr_mode_deadlock`` in both builds; scheduler unit bench (``make unit``)
    * - After a reset in mid-traffic, back-end returns of the old reads arrive
        as data for new reads, and old credit pulses overfill the credit count.
      - critical
      - Input ``be_idle`` per subchannel. After reset the block ignores returns
        and credit pulses and keeps its ports closed until ``be_idle`` is seen.
        The home node discards its credits on reset.
-     - ``reset_mid_traffic``
+     - ``reset_mid_traffic``, ``wr_reset``, ``coh_reset``
    * - A write that cannot be picked (W data held back, or pinned again and
        again) turns urgent and shuts its bank to every row hit, coherent ones
        included.
      - major
      - Only an entry that could be picked now blocks row hits. A
        starvation-urgent write refuses new forwards and merges.
-     - Scheduler unit bench (``make unit``); the top-level sequence comes with
-       the write path.
+     - ``wr_starve_pinned``, ``wr_data_stall``; scheduler unit bench
+       (``make unit``)
    * - In the min build, row hits in other banks qualify every cycle and a row
        miss in a quiet bank is never picked, because its bypass counter counts
        only picks to its own bank.
@@ -130,4 +129,6 @@ Second review
      - major
      - QoS keeps one deficit account per port across both subchannels and holds
        back a port that has used its share while another has work waiting.
-     - Not yet in the suite: comes with QoS.
+     - Not yet in the suite: the share test at the top level needs the weights
+       programmed through the registers; the QoS unit was checked on its own
+       (75.0/25.0 over 20,000 lines)
