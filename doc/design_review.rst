@@ -129,6 +129,5 @@ Second review
      - major
      - QoS keeps one deficit account per port across both subchannels and holds
        back a port that has used its share while another has work waiting.
-     - Not yet in the suite: the share test at the top level needs the weights
-       programmed through the registers; the QoS unit was checked on its own
-       (75.0/25.0 over 20,000 lines)
+     - Not yet in the suite: a top-level test of 3:1 shares over both
+       subchannels is still to be written
