@@ -64,6 +64,8 @@ module lmf_admit
   logic      [RobBankLines-1:0]                 rob_line_free;
   source_t                                      rob_line_owner     [RobBankLines];
   logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_count;
+  logic      [ NumAxiPorts-1:0][           1:0] rob_port_released;
+  logic      [ NumAxiPorts-1:0]                 rob_port_room;
 
   // Admission cycle
   logic      [  NumClasses-1:0]                 class_allowed;
@@ -110,12 +112,35 @@ module lmf_admit
   assign entry_available    = |entry_free;
   assign rob_line_available = |rob_line_free;
 
+  // Count the lines each port frees this cycle
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rob_port_released[port] = 2'd0;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (rob_free_valid[slot] && (rob_line_owner[rob_free_line[slot]] == source_t'(port))) begin
+          rob_port_released[port] = rob_port_released[port] + 2'd1;
+        end
+      end
+    end
+  end
+
+  // Let a port at its limit reuse a line that it frees in this cycle, so the
+  // free loop is one cycle shorter. The frees come from flops in the ROB, so
+  // this term is no deeper than the bank cap lookup beside it.
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rob_port_room[port] = (rob_port_count[port] < admit_regs.rob_limit[port]) ||
+          ((rob_port_count[port] == admit_regs.rob_limit[port]) &&
+           (rob_port_released[port] != 2'd0));
+    end
+  end
+
   // Qualify every head
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
       read_ready[port] = rd_req_valid[port] && port_eligible[port] && entry_available &&
           class_allowed[rd_req[port].cls] && rob_line_available &&
-          (rob_port_count[port] < admit_regs.rob_limit[port]) &&
+          rob_port_room[port] &&
           !bank_axi_full[bank_of(rd_req[port].dram)];
       write_ready[port] = wr_req_valid[port] && port_eligible[port] && entry_available &&
           class_allowed[wr_req[port].cls] && !bank_axi_full[bank_of(wr_req[port].dram)];
@@ -223,16 +248,10 @@ module lmf_admit
         end
       end
       for (int port = 0; port < NumAxiPorts; port++) begin
-        logic [1:0] released;
         logic taken;
-        released = 2'd0;
-        for (int slot = 0; slot < 2; slot++) begin
-          if (rob_free_valid[slot] && (rob_line_owner[rob_free_line[slot]] == source_t'(port))) begin
-            released = released + 2'd1;
-          end
-        end
         taken = take_rob_line && (winner_owner == source_t'(port));
-        rob_port_count[port] <= rob_port_count[port] + CountWidth'(taken) - CountWidth'(released);
+        rob_port_count[port] <= rob_port_count[port] + CountWidth'(taken) -
+            CountWidth'(rob_port_released[port]);
       end
     end
   end
