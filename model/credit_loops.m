@@ -1,0 +1,446 @@
+-- Credit, reserve and buffer loops
+
+const
+  NumPorts: 2;
+  NumSubch: 2;
+  ReadSlots: 2;
+  WriteSlots: 1;
+
+  PoolSize: 3;
+  ReserveCoh: 1;
+  ReserveRead: 1;
+  ReserveWrite: 0;
+  SharedSize: 1;
+  AlphaWrite: 1;
+
+  BeCredits: 1;
+  PortBudget: 3;
+  CohBudget: 1;
+
+type
+  Port: scalarset(NumPorts);
+  Subch: scalarset(NumSubch);
+  ReadIndex: 0..ReadSlots - 1;
+  WriteIndex: 0..WriteSlots - 1;
+  ReadCount: 0..ReadSlots;
+  WriteCount: 0..WriteSlots;
+  PoolCount: 0..PoolSize;
+  CreditCount: 0..BeCredits;
+
+  ClassKind: enum {ClassCoh, ClassRead, ClassWrite};
+
+  ReadPhase: enum {ReadQueued, ReadAdmitted, ReadIssued, ReadReturned};
+  WritePhase: enum {WriteQueued, WriteAdmitted};
+  CohPhase: enum {CohIdle, CohQueued, CohAdmitted, CohIssued};
+
+  ReadReq: record
+    phase: ReadPhase;
+    subch: Subch;
+  end;
+
+  WriteReq: record
+    phase: WritePhase;
+    subch: Subch;
+    copy: boolean;
+  end;
+
+  PortState: record
+    reads: array [ReadIndex] of ReadReq;
+    read_count: ReadCount;
+    writes: array [WriteIndex] of WriteReq;
+    write_count: WriteCount;
+    budget: 0..PortBudget;
+  end;
+
+  CohState: record
+    phase: CohPhase;
+    write: boolean;
+  end;
+
+  BackEnd: record
+    credits: CreditCount;
+    port_read_inflight: array [Port] of boolean;
+    coh_read_inflight: boolean;
+    writes_inflight: CreditCount;
+  end;
+
+var
+  ports: array [Port] of PortState;
+  coh: array [Subch] of CohState;
+  coh_budget: 0..CohBudget;
+  complete_writes: array [Subch] of PoolCount;
+  back_end: array [Subch] of BackEnd;
+
+-- Occupancy of one class in one subchannel pool
+function occupancy(s: Subch; c: ClassKind): PoolCount;
+var count: PoolCount;
+begin
+  count := 0;
+  if c = ClassCoh then
+    if coh[s].phase = CohAdmitted then count := 1; endif;
+  elsif c = ClassRead then
+    for p: Port do
+      for i: ReadIndex do
+        if i < ports[p].read_count & ports[p].reads[i].phase = ReadAdmitted
+           & ports[p].reads[i].subch = s then
+          count := count + 1;
+        endif;
+      endfor;
+    endfor;
+  else
+    count := complete_writes[s];
+    for p: Port do
+      for i: WriteIndex do
+        if i < ports[p].write_count & ports[p].writes[i].phase = WriteAdmitted
+           & ports[p].writes[i].subch = s then
+          count := count + 1;
+        endif;
+      endfor;
+    endfor;
+  endif;
+  return count;
+end;
+
+function reserve_of(c: ClassKind): PoolCount;
+begin
+  switch c
+    case ClassCoh: return ReserveCoh;
+    case ClassRead: return ReserveRead;
+    else return ReserveWrite;
+  endswitch;
+end;
+
+-- Reserved minimum, else alpha times the free shared entries
+function admissible(s: Subch; c: ClassKind): boolean;
+var shared_used: PoolCount;
+var occ: PoolCount;
+begin
+  shared_used := 0;
+  for k: ClassKind do
+    occ := occupancy(s, k);
+    if occ > reserve_of(k) then
+      shared_used := shared_used + occ - reserve_of(k);
+    endif;
+  endfor;
+  occ := occupancy(s, c);
+  if occ < reserve_of(c) then return true; endif;
+  if c = ClassWrite then
+    return occ - reserve_of(c) < AlphaWrite * (SharedSize - shared_used);
+  endif;
+  return occ - reserve_of(c) < SharedSize - shared_used;
+end;
+
+function coh_waiting(s: Subch): boolean;
+begin
+  return coh[s].phase = CohQueued;
+end;
+
+-- ROB line of a port in a bank, held from admission to release
+function rob_line_busy(s: Subch; p: Port): boolean;
+begin
+  return exists i: ReadIndex do
+    i < ports[p].read_count & ports[p].reads[i].subch = s
+    & ports[p].reads[i].phase != ReadQueued
+  endexists;
+end;
+
+-- Head of the port's read queue for a subchannel
+function read_head(p: Port; s: Subch; i: ReadIndex): boolean;
+begin
+  return i < ports[p].read_count
+    & ports[p].reads[i].phase = ReadQueued & ports[p].reads[i].subch = s
+    & !(exists j: ReadIndex do
+          j < i & ports[p].reads[j].phase = ReadQueued & ports[p].reads[j].subch = s
+        endexists);
+end;
+
+function write_head(p: Port; i: WriteIndex): boolean;
+begin
+  return i < ports[p].write_count & ports[p].writes[i].phase = WriteQueued
+    & !(exists j: WriteIndex do
+          j < i & ports[p].writes[j].phase = WriteQueued
+        endexists);
+end;
+
+function credits_held(s: Subch): 0..BeCredits + NumPorts + 1;
+var count: 0..BeCredits + NumPorts + 1;
+begin
+  count := back_end[s].credits + back_end[s].writes_inflight;
+  if back_end[s].coh_read_inflight then count := count + 1; endif;
+  for p: Port do
+    if back_end[s].port_read_inflight[p] then count := count + 1; endif;
+  endfor;
+  return count;
+end;
+
+procedure back_end_take(s: Subch);
+begin
+  assert back_end[s].credits > 0 "dispatch without a back-end credit";
+  back_end[s].credits := back_end[s].credits - 1;
+end;
+
+procedure back_end_give(s: Subch);
+begin
+  assert back_end[s].credits < BeCredits "back-end credit overflow";
+  back_end[s].credits := back_end[s].credits + 1;
+end;
+
+procedure pop_read(p: Port);
+begin
+  for i: ReadIndex do
+    if i + 1 < ports[p].read_count then
+      ports[p].reads[i] := ports[p].reads[i + 1];
+    endif;
+  endfor;
+  undefine ports[p].reads[ports[p].read_count - 1];
+  ports[p].read_count := ports[p].read_count - 1;
+end;
+
+procedure pop_write(p: Port);
+begin
+  for i: WriteIndex do
+    if i + 1 < ports[p].write_count then
+      ports[p].writes[i] := ports[p].writes[i + 1];
+    endif;
+  endfor;
+  undefine ports[p].writes[ports[p].write_count - 1];
+  ports[p].write_count := ports[p].write_count - 1;
+end;
+
+startstate
+begin
+  for p: Port do
+    undefine ports[p].reads;
+    undefine ports[p].writes;
+    ports[p].read_count := 0;
+    ports[p].write_count := 0;
+    ports[p].budget := PortBudget;
+  endfor;
+  coh_budget := CohBudget;
+  for s: Subch do
+    coh[s].phase := CohIdle;
+    undefine coh[s].write;
+    complete_writes[s] := 0;
+    back_end[s].credits := BeCredits;
+    for p: Port do back_end[s].port_read_inflight[p] := false; endfor;
+    back_end[s].coh_read_inflight := false;
+    back_end[s].writes_inflight := 0;
+  endfor;
+end;
+
+-- AXI masters
+ruleset p: Port; s: Subch do
+  rule "AR accepted"
+    ports[p].read_count < ReadSlots & ports[p].budget > 0
+  ==>
+  begin
+    ports[p].budget := ports[p].budget - 1;
+    ports[p].reads[ports[p].read_count].phase := ReadQueued;
+    ports[p].reads[ports[p].read_count].subch := s;
+    ports[p].read_count := ports[p].read_count + 1;
+  end;
+
+  -- A copy engine holds the W data until its reads have finished
+  ruleset copy: boolean do
+    rule "AW accepted"
+      ports[p].write_count < WriteSlots & (!copy | ports[p].read_count > 0)
+      & ports[p].budget > 0
+    ==>
+    begin
+      ports[p].budget := ports[p].budget - 1;
+      ports[p].writes[ports[p].write_count].phase := WriteQueued;
+      ports[p].writes[ports[p].write_count].subch := s;
+      ports[p].writes[ports[p].write_count].copy := copy;
+      ports[p].write_count := ports[p].write_count + 1;
+    end;
+  endruleset;
+endruleset;
+
+ruleset p: Port do
+  -- W beats only for the oldest write, and only once its line is admitted
+  rule "W data written"
+    ports[p].write_count > 0 & ports[p].writes[0].phase = WriteAdmitted
+    & (!ports[p].writes[0].copy | ports[p].read_count = 0)
+  ==>
+  var s: Subch;
+  begin
+    s := ports[p].writes[0].subch;
+    complete_writes[s] := complete_writes[s] + 1;
+    pop_write(p);
+  end;
+
+  -- Release in per-ID order, holding the ROB line until the master takes R
+  rule "R line accepted by master"
+    ports[p].read_count > 0 & ports[p].reads[0].phase = ReadReturned
+  ==>
+  begin
+    pop_read(p);
+  end;
+endruleset;
+
+-- Home node, scaled to one request in flight
+ruleset s: Subch; write: boolean do
+  rule "coherent request sent"
+    forall t: Subch do coh[t].phase = CohIdle endforall & coh_budget > 0
+  ==>
+  begin
+    coh_budget := coh_budget - 1;
+    coh[s].phase := CohQueued;
+    coh[s].write := write;
+  end;
+endruleset;
+
+-- Admission, coherent first
+ruleset s: Subch do
+  rule "admit coherent"
+    coh[s].phase = CohQueued & admissible(s, ClassCoh)
+  ==>
+  begin
+    coh[s].phase := CohAdmitted;
+  end;
+
+  ruleset p: Port; i: ReadIndex do
+    rule "admit read"
+      !coh_waiting(s) & read_head(p, s, i) & admissible(s, ClassRead)
+      & !rob_line_busy(s, p)
+    ==>
+    begin
+      ports[p].reads[i].phase := ReadAdmitted;
+    end;
+  endruleset;
+
+  ruleset p: Port; i: WriteIndex do
+    rule "admit write"
+      !coh_waiting(s) & write_head(p, i) & ports[p].writes[i].subch = s
+      & admissible(s, ClassWrite)
+    ==>
+    begin
+      ports[p].writes[i].phase := WriteAdmitted;
+    end;
+  endruleset;
+endruleset;
+
+-- Picks, each taking a back-end credit
+ruleset s: Subch do
+  rule "pick coherent"
+    coh[s].phase = CohAdmitted & back_end[s].credits > 0
+  ==>
+  begin
+    back_end_take(s);
+    if coh[s].write then
+      back_end[s].writes_inflight := back_end[s].writes_inflight + 1;
+      coh[s].phase := CohIdle;
+      undefine coh[s].write;
+    else
+      back_end[s].coh_read_inflight := true;
+      coh[s].phase := CohIssued;
+    endif;
+  end;
+
+  ruleset p: Port; i: ReadIndex do
+    rule "pick read"
+      i < ports[p].read_count & ports[p].reads[i].phase = ReadAdmitted
+      & ports[p].reads[i].subch = s & back_end[s].credits > 0
+    ==>
+    begin
+      back_end_take(s);
+      assert !back_end[s].port_read_inflight[p] "ROB tag issued twice";
+      back_end[s].port_read_inflight[p] := true;
+      ports[p].reads[i].phase := ReadIssued;
+    end;
+  endruleset;
+
+  rule "pick write"
+    complete_writes[s] > 0 & back_end[s].credits > 0
+  ==>
+  begin
+    back_end_take(s);
+    complete_writes[s] := complete_writes[s] - 1;
+    back_end[s].writes_inflight := back_end[s].writes_inflight + 1;
+  end;
+endruleset;
+
+-- Back end completes writes and returns reads in any order
+ruleset s: Subch do
+  rule "back end performs write"
+    back_end[s].writes_inflight > 0
+  ==>
+  begin
+    back_end[s].writes_inflight := back_end[s].writes_inflight - 1;
+    back_end_give(s);
+  end;
+
+  rule "back end returns coherent read"
+    back_end[s].coh_read_inflight
+  ==>
+  begin
+    back_end[s].coh_read_inflight := false;
+    back_end_give(s);
+    if coh[s].phase != CohIssued | coh[s].write then
+      error "coherent read return not expected";
+    endif;
+
+    -- Response goes out at once, and the credit with it
+    coh[s].phase := CohIdle;
+    undefine coh[s].write;
+  end;
+
+  ruleset p: Port do
+    rule "back end returns read"
+      back_end[s].port_read_inflight[p]
+    ==>
+    var found: boolean;
+    begin
+      back_end[s].port_read_inflight[p] := false;
+      back_end_give(s);
+      found := false;
+      for i: ReadIndex do
+        if i < ports[p].read_count & ports[p].reads[i].subch = s
+           & ports[p].reads[i].phase = ReadIssued then
+          if found then error "two reads own one ROB line"; endif;
+          ports[p].reads[i].phase := ReadReturned;
+          found := true;
+        endif;
+      endfor;
+      if !found then error "read return not expected"; endif;
+    end;
+  endruleset;
+endruleset;
+
+-- Safety
+invariant "coherent request always finds an entry"
+  forall s: Subch do coh[s].phase != CohQueued | admissible(s, ClassCoh) endforall;
+
+invariant "pool never over-full"
+  forall s: Subch do
+    occupancy(s, ClassCoh) + occupancy(s, ClassRead) + occupancy(s, ClassWrite) <= PoolSize
+  endforall;
+
+invariant "back-end credits conserved"
+  forall s: Subch do credits_held(s) = BeCredits endforall;
+
+-- Finished once every request has been answered. With budgets spent, any
+-- other state without an enabled rule is a deadlock.
+rule "finished"
+  forall p: Port do ports[p].budget = 0 & ports[p].read_count = 0 & ports[p].write_count = 0 endforall
+  & coh_budget = 0
+  & forall s: Subch do
+      coh[s].phase = CohIdle & complete_writes[s] = 0 & back_end[s].writes_inflight = 0
+    endforall
+==>
+begin
+end;
+
+cover "write buffer full of writes"
+  exists s: Subch do occupancy(s, ClassWrite) = ReserveWrite + SharedSize endexists;
+
+cover "ROB bank full"
+  exists s: Subch do
+    (forall p: Port do rob_line_busy(s, p) endforall) & coh[s].phase = CohIssued
+  endexists;
+
+cover "copy write waiting for its reads"
+  exists p: Port do
+    ports[p].write_count > 0 & ports[p].writes[0].phase = WriteAdmitted
+    & ports[p].writes[0].copy & ports[p].read_count > 0
+  endexists;
