@@ -3,10 +3,7 @@
 module lmf_hazard
   import lmf_pkg::*;
 #(
-    /* verilator lint_off UNUSEDPARAM */
-    // Forwarding is not done in this version, so the build options are not read.
     parameter lmf_cfg_t Cfg = LmfCfgDefault,
-    /* verilator lint_on UNUSEDPARAM */
     parameter type lookup_t = lmf_pkg::lookup_t,
     parameter type lookup_result_t = lmf_pkg::lookup_result_t,
     parameter type pick_t = lmf_pkg::pick_t
@@ -21,17 +18,14 @@ module lmf_hazard
     output lookup_result_t lookup_result,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the picked entry is read.
+    // Bank, tier and mode of the pick are not needed here.
     input pick_t pick_now,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Line state for merging and forwarding, which this version does not do.
     input logic [PoolEntries-1:0] data_complete,
     input logic [PoolEntries-1:0] complete_now,
     input logic [PoolEntries-1:0] all_bytes,
     input logic [PoolEntries-1:0] urgent,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [PoolEntries-1:0] blocked,
     output logic [PoolEntries-1:0] pinned,
@@ -39,16 +33,28 @@ module lmf_hazard
     output logic [EntryWidth:0]    raw_blocked_reads
 );
 
-  localparam int unsigned KeyWidth = SourceWidth + AxiIdWidth;
+  localparam int unsigned KeyWidth = SourceWidth + 1 + AxiIdWidth;
+
+  // At most PoolEntries-1 forwarded reads can pin one write
+  localparam int unsigned PinWidth = EntryWidth;
+
+  typedef logic [PinWidth-1:0] pin_count_t;
 
   // Entry state
   logic       [PoolEntries-1:0]               valid;
   line_addr_t [PoolEntries-1:0]               line;
   logic       [PoolEntries-1:0]               write;
+  logic       [PoolEntries-1:0]               nonmod;
   logic       [PoolEntries-1:0]               tail;
   logic       [PoolEntries-1:0]               has_pred;
   entry_t     [PoolEntries-1:0]               pred;
   logic       [PoolEntries-1:0]               pred_write;
+
+  // Forwarding and merge state
+  logic       [PoolEntries-1:0]               forwarded;
+  entry_t     [PoolEntries-1:0]               forward_source;
+  pin_count_t [PoolEntries-1:0]               pin_count;
+  logic       [PoolEntries-1:0]               merge_wait;
 
   // Order-token state
   logic       [PoolEntries-1:0]               order_tail;
@@ -58,19 +64,39 @@ module lmf_hazard
 
   // Lookup
   logic       [PoolEntries-1:0]               picked_now;
+  logic       [PoolEntries-1:0]               unpinned_now;
   logic       [PoolEntries-1:0]               line_match;
   logic       [PoolEntries-1:0]               order_match;
   logic       [   KeyWidth-1:0]               lookup_key;
   entry_t                                     line_pred;
   entry_t                                     order_pred_entry;
-  logic                                       line_pred_write;
+  logic                                       line_hit;
+  logic                                       tail_write;
+  logic                                       tail_nonmod;
+  logic                                       tail_complete;
+  logic                                       tail_all_bytes;
+  logic                                       tail_pinned;
+  logic                                       tail_merge_wait;
+  logic                                       tail_urgent;
+  logic                                       do_merge;
+  logic                                       do_forward;
+  logic                                       do_allocate;
 
-  assign lookup_key = {lookup.source, lookup.id};
+  // Reads and writes of one ID are ordered separately
+  assign lookup_key = {lookup.source, lookup.write, lookup.id};
+
+  // Decode the pick and the pin it drops
+  always_comb begin
+    picked_now   = '0;
+    unpinned_now = '0;
+    if (pick_now.valid) begin
+      picked_now[pick_now.entry] = 1'b1;
+      if (pick_now.forwarded) unpinned_now[pick_now.source_entry] = 1'b1;
+    end
+  end
 
   // Match the line tail and the order tail, ignoring the entry picked now
   always_comb begin
-    picked_now = '0;
-    if (pick_now.valid) picked_now[pick_now.entry] = 1'b1;
     for (int entry = 0; entry < PoolEntries; entry++) begin
       line_match[entry] = valid[entry] && tail[entry] && !picked_now[entry]
           && (line[entry] == lookup.line);
@@ -79,29 +105,56 @@ module lmf_hazard
     end
   end
 
-  // Encode the one-hot matches
+  // Encode the one-hot matches and collect the tail's state
   always_comb begin
     line_pred = '0;
     order_pred_entry = '0;
-    line_pred_write = 1'b0;
     for (int entry = 0; entry < PoolEntries; entry++) begin
-      if (line_match[entry]) begin
-        line_pred = entry_t'(entry);
-        line_pred_write = write[entry];
-      end
+      if (line_match[entry]) line_pred = entry_t'(entry);
       if (order_match[entry]) order_pred_entry = entry_t'(entry);
     end
   end
 
-  // Every request joins its line's chain; merging and forwarding are not done
-  assign lookup_result = '0;
+  // A pin still counts in the cycle its read is picked. That read takes the
+  // write-buffer line at the same edge, and a coherent merge would write its
+  // data there at the edge of its own admission.
+  always_comb begin
+    line_hit = |line_match;
+    tail_write = |(line_match & write);
+    tail_nonmod = |(line_match & nonmod);
+    tail_complete = |(line_match & data_complete);
+    tail_all_bytes = |(line_match & all_bytes);
+    tail_pinned = |(line_match & pinned);
+    tail_merge_wait = |(line_match & merge_wait);
+    tail_urgent = |(line_match & urgent);
+  end
 
-  // Update chains at the edge
+  // Merge into a complete write, or forward from one that covers the line.
+  // Non-modifiable requests take part in neither. AXI does not allow them to
+  // be merged, and a forwarded read that waited on the order token of the
+  // write it pins would never be picked.
+  always_comb begin
+    do_merge = lookup.valid && lookup.write && !lookup.nonmod && line_hit && tail_write
+        && !tail_nonmod && tail_complete && !tail_pinned && !tail_merge_wait && !tail_urgent;
+    do_forward = Cfg.fwd_en && lookup.valid && !lookup.write && !lookup.nonmod && line_hit
+        && tail_write && tail_complete && tail_all_bytes && !tail_merge_wait && !tail_urgent;
+    do_allocate = lookup.valid && !do_merge;
+  end
+
+  always_comb begin
+    lookup_result = '0;
+    lookup_result.merge = do_merge;
+    lookup_result.forward = do_forward;
+    lookup_result.target = line_pred;
+  end
+
+  // Update chains, pins and order tokens at the edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid <= '0;
       tail <= '0;
       has_pred <= '0;
+      forwarded <= '0;
       order_tail <= '0;
       order_has_pred <= '0;
     end else begin
@@ -109,6 +162,7 @@ module lmf_hazard
         if (picked_now[entry]) begin
           valid[entry] <= 1'b0;
           tail[entry] <= 1'b0;
+          forwarded[entry] <= 1'b0;
           order_tail[entry] <= 1'b0;
         end
         if (has_pred[entry] && pick_now.valid && (pred[entry] == pick_now.entry)) begin
@@ -117,35 +171,73 @@ module lmf_hazard
         if (order_has_pred[entry] && pick_now.valid && (order_pred[entry] == pick_now.entry)) begin
           order_has_pred[entry] <= 1'b0;
         end
-        if (lookup.valid && line_match[entry]) tail[entry] <= 1'b0;
-        if (lookup.valid && lookup.nonmod && order_match[entry]) order_tail[entry] <= 1'b0;
+        if (do_allocate && !do_forward && line_match[entry]) tail[entry] <= 1'b0;
+        if (do_allocate && lookup.nonmod && order_match[entry]) order_tail[entry] <= 1'b0;
       end
-      if (lookup.valid) begin
+      if (do_allocate) begin
         valid[lookup.entry] <= 1'b1;
-        tail[lookup.entry] <= 1'b1;
-        has_pred[lookup.entry] <= |line_match;
+        tail[lookup.entry] <= !do_forward;
+        has_pred[lookup.entry] <= line_hit && !do_forward;
+        forwarded[lookup.entry] <= do_forward;
         order_tail[lookup.entry] <= lookup.nonmod;
         order_has_pred[lookup.entry] <= lookup.nonmod && (|order_match);
       end
     end
   end
 
+  // Count pins per write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_count <= '0;
+    end else begin
+      for (int entry = 0; entry < PoolEntries; entry++) begin
+        if (do_forward && (line_pred == entry_t'(entry))) begin
+          if (!unpinned_now[entry]) pin_count[entry] <= pin_count[entry] + 1'b1;
+        end else if (unpinned_now[entry]) begin
+          pin_count[entry] <= pin_count[entry] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hold a merge target until the merged line's last beat is written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_wait <= '0;
+    end else begin
+      for (int entry = 0; entry < PoolEntries; entry++) begin
+        if (complete_now[entry]) begin
+          merge_wait[entry] <= 1'b0;
+        end else if (do_merge && (line_pred == entry_t'(entry))) begin
+          merge_wait[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Payload of a new entry
   always_ff @(posedge clk) begin
-    if (lookup.valid) begin
+    if (do_allocate) begin
       line[lookup.entry] <= lookup.line;
       write[lookup.entry] <= lookup.write;
+      nonmod[lookup.entry] <= lookup.nonmod;
       pred[lookup.entry] <= line_pred;
-      pred_write[lookup.entry] <= line_pred_write;
+      pred_write[lookup.entry] <= tail_write;
+      forward_source[lookup.entry] <= line_pred;
       order_pred[lookup.entry] <= order_pred_entry;
       order_key[lookup.entry] <= lookup_key;
     end
   end
 
   // Outputs
+  always_comb begin
+    for (int entry = 0; entry < PoolEntries; entry++) begin
+      pinned[entry] = pin_count[entry] != '0;
+    end
+  end
+
   assign blocked = valid & (has_pred | order_has_pred);
-  assign pinned = '0;
-  assign merge_pending = '0;
+  assign merge_pending = merge_wait;
 
   // Count reads waiting on a pending write
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,14 +251,45 @@ module lmf_hazard
 
 `ifndef SYNTHESIS
   // Assertions
+  logic [PoolEntries-1:0] tail_line_clash;
+  logic [PoolEntries-1:0] pinned_last;
+  logic [PoolEntries-1:0] unpinned_last;
+
+  always_ff @(posedge clk) begin
+    pinned_last   <= pinned;
+    unpinned_last <= unpinned_now;
+  end
+
+  always_comb begin
+    tail_line_clash = '0;
+    for (int entry = 0; entry < PoolEntries; entry++) begin
+      for (int other = 0; other < PoolEntries; other++) begin
+        if (other != entry && valid[entry] && tail[entry] && valid[other] && tail[other]
+            && (line[other] == line[entry])) begin
+          tail_line_clash[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
   one_line_tail :
   assert property (@(posedge clk) disable iff (!rst_n) lookup.valid |-> $onehot0(line_match));
+
+  one_tail_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_line_clash == '0);
 
   one_order_tail :
   assert property (@(posedge clk) disable iff (!rst_n) lookup.valid |-> $onehot0(order_match));
 
   allocate_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n) lookup.valid |-> !valid[lookup.entry]);
+
+  merge_target_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_merge |-> pin_count[line_pred] == '0 && !merge_wait[line_pred] && !urgent[line_pred]);
+
+  merge_never_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) !(do_merge && do_forward));
 
   pick_valid_entry :
   assert property (@(posedge clk) disable iff (!rst_n) pick_now.valid |-> valid[pick_now.entry]);
@@ -175,10 +298,45 @@ module lmf_hazard
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_now.valid |-> !has_pred[pick_now.entry] && !order_has_pred[pick_now.entry]);
 
+  pick_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_now.valid && write[pick_now.entry]
+      |-> pin_count[pick_now.entry] == '0
+      && (!merge_wait[pick_now.entry] || complete_now[pick_now.entry]));
+
+  pick_forward_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_now.valid |-> pick_now.forwarded == forwarded[pick_now.entry]
+      && (!pick_now.forwarded || pick_now.source_entry == forward_source[pick_now.entry]));
+
   for (genvar entry = 0; entry < PoolEntries; entry++) begin : g_assert_entry
     pred_is_live :
     assert property (@(posedge clk) disable iff (!rst_n)
         valid[entry] && has_pred[entry] |-> valid[pred[entry]]);
+
+    order_pred_is_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid[entry] && order_has_pred[entry] |-> valid[order_pred[entry]]);
+
+    forwarded_unchained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        forwarded[entry] |-> valid[entry] && !has_pred[entry] && !tail[entry]);
+
+    forward_source_pinned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        forwarded[entry] |-> pin_count[forward_source[entry]] != '0);
+
+    pins_drop_at_picks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pinned_last[entry] && !pinned[entry] |-> unpinned_last[entry]);
+
+    pins_on_writes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pin_count[entry] != '0 |-> valid[entry] && write[entry] && !merge_wait[entry]);
+
+    merge_on_writes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_wait[entry] |-> valid[entry] && write[entry]);
   end
 `endif
 
