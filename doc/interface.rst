@@ -313,7 +313,9 @@ Where requests meet
    * - Reads (or writes) of one port and one AXI ID with AxCACHE[1] = 0
        (non-modifiable), one subchannel
      - Dispatched in admission order. Reads and writes are ordered separately,
-       so a non-modifiable read never waits for a write of the same ID
+       so a non-modifiable read never waits for a write of the same ID. A
+       non-modifiable write never merges and is never merged into, and a
+       non-modifiable read is never forwarded
    * - A coherent request and an AXI request to one line
      - Order free; the ordering rule applies to the order admitted
    * - A read return and a forwarded line for one ROB bank in the same cycle
@@ -405,7 +407,8 @@ no read is pending and a write is, or when a write has waited ``mode_timeout``
 cycles. It ends after at least ``min_batch`` write picks once pending writes
 fall to ``write_low``, when no write can be picked and a read is pending, or
 when a read has waited ``mode_timeout`` cycles. Writes that cannot be picked
-(data incomplete, blocked or pinned) do not keep the block in write mode.
+(data incomplete, blocked or pinned) count neither toward starting write mode
+nor toward keeping it.
 
 Urgency. When a pick goes to bank b, every older entry of bank b counts one
 bypass. At ``starve_threshold`` bypasses an entry turns urgent, and while an

@@ -269,6 +269,7 @@ MAP_SEL to MAP_COL1    The 13 selects (SUBCH, RANK, BANK0 and 1, BG0 to 2, COL0
 MAP_BG_SEL             ROW_BITS is at most 18
 ADM_RESERVE            The four reserves sum to at most 64
 ADM_RESERVE            COH is at least 16 when the coherent port is built
+ADM_RESERVE            RT and BE are each at least 1
 ADM_ROB_LIMIT          The three limits sum to at most 48 when the coherent port
                        is built, and to at most 64 when it is not
 ADM_ROB_LIMIT          Every limit is at least 1
@@ -287,7 +288,9 @@ subchannel, and the 48 AXI lines of a ROB bank are what is left once 16 lines
 are kept for coherent reads. A limit sum of at most 48 gives each port lines of
 its own in each bank, so the ports cannot deadlock one another through the ROB.
 A port with a limit of 0 could never hold a ROB line, so its reads would never
-complete.
+complete. The read reserves keep writes that wait for W data from taking every
+entry that the reads supplying that data would need; without them a copy
+engine can deadlock the pool.
 
 Errors and interrupt
 --------------------

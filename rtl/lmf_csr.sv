@@ -440,6 +440,9 @@ module lmf_csr
     if (int'(rob_sum) > RobLimitMax) legal = 1'b0;
     if (Cfg.coh_en && regs.reserve[ClassCoh] < 7'(Cfg.coh_credits)) legal = 1'b0;
     if (regs.bank_queue_max == '0) legal = 1'b0;
+    // Writes waiting for W data that comes from reads must not be able to take
+    // every entry that reads could use, so each AXI read class keeps a reserve.
+    if (regs.reserve[ClassRt] == '0 || regs.reserve[ClassBe] == '0) legal = 1'b0;
     return legal;
   endfunction
 

@@ -572,6 +572,8 @@ class csr_map;
     for (int lane = 0; lane < 4; lane++) sum += field(set[12'h140], 8 * lane, 7);
     if (sum > 64) return $sformatf("reserves sum to %0d", sum);
     if (coh_built && field(set[12'h140], 0, 7) < 16) return "coherent reserve below 16";
+    if (field(set[12'h140], 8, 7) == 0 || field(set[12'h140], 16, 7) == 0)
+      return "read reserve zero";
     sum = 0;
     for (int lane = 0; lane < 3; lane++) begin
       if (field(set[12'h148], 8 * lane, 7) == 0)
