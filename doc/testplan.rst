@@ -439,3 +439,93 @@ worst arrival-to-admission, admission-to-dispatch and arrival-to-response
 cycles at its end. Cover points: each request kind sent, a coherent request
 admitted into a pool full of best-effort reads, a quiesce with credits
 unspent, and a reset with coherent requests in flight.
+
+Performance targets
+-------------------
+
+Three tests measure the bandwidth-share and row-hit targets and the
+dynamic-threshold rule of the best-effort class. They send single-line reads
+with ARQOS 0, so every AXI read is best effort, and they run in both builds.
+Apart from ``dt_sweep``, the back end returns each credit 1 to 2 cycles after
+its command, so it accepts one line per subchannel per cycle. The other timing
+values are the defaults.
+
+==========  ============================================  =============================================
+Test        Stimulus                                      Checks and measures
+==========  ============================================  =============================================
+bw_share    Weights 3, 1 and 1 for ports 0, 1 and 2,      Read lines admitted per port, counted from the
+            programmed under quiesce. Ports 0 and 1 each  admit events over 20,000 lines after 2,000
+            keep 16 single-line reads queued on random    cycles of warm-up. In the default build port
+            lines of both subchannels, IDs 0 to 255.      0's share must lie between 0.72 and 0.78. The
+            Port 2 is idle. Read latency 10 to 40         min build has no QoS, so it prints the shares
+                                                          without a check
+dt_sweep    Reserves of 16 (0 in the min build), 4, 2     Peak BE occupancy from the admit and pick
+            and 4 for C, RT, BE and W. For each BE        events and from OCC0 and OCC1 polled over
+            exponent k from -3 to 3, set under quiesce,   APB, the model's peak, and the mean over the
+            all three ports keep 16 reads queued on       window, each printed next to the rule's bound.
+            random lines for 500 cycles of loading and    Fails when either peak exceeds the bound, or
+            2,000 of measuring, then drain. Credit delay  when the class never passes its reserve
+            30 to 50, read latency 4 to 10
+row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
+            single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
+            region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
+            bank 0 and differ in row only, so the         count of the trace served in arrival order is
+            streams meet in the same banks. Read latency  printed beside them
+            10 to 40
+==========  ============================================  =============================================
+
+The credit delay of ``dt_sweep`` holds picks to about 0.4 per cycle, so the
+pool fills until the class rule refuses. The short read latency keeps the
+ports' ROB limits from binding first.
+
+Dynamic-threshold bound
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``dt_sweep`` computes its bound from the class rule of the interface
+specification (Admission, Classes), with every other class empty. The bound is
+the smallest BE occupancy at which a new BE request is refused. Because the
+events trail admission and pick by the same cycle, the occupancy counted from
+them is exact. The table gives the bounds for the reserves above, which leave
+a shared part of 38 entries in the default build and 54 in the min build.
+
+=====  ===================  ===============
+k      Bound, default       Bound, min
+=====  ===================  ===============
+-3     7                    8
+-2     10                   13
+-1     15                   20
+0      21                   29
+1      28                   38
+2      33                   46
+3      36                   50
+=====  ===================  ===============
+
+FR-FCFS reference
+~~~~~~~~~~~~~~~~~
+
+``row_hits`` records the trace in arrival order from the AR handshakes, with
+the ports in index order within a cycle, and maps each line to its subchannel,
+bank and row by the reset map. The reference in ``dv/model/lmf_frfcfs.c``
+serves each subchannel's trace from a queue of 64 requests (the pool size),
+refilled in arrival order. At each step it serves the oldest request that hits
+the open row of its bank, or else the oldest request. A row stays open until
+another row of its bank is served. The test counts the block's hits from the
+command stream by the same rule, and the back end never closes a row. Note
+that the reference models no bank timing, bank gap or bank cap, so it is an
+upper bound for the block.
+
+Results
+~~~~~~~
+
+All runs passed.
+
+==========  =======  =========  =================================================
+Test        Build    Seeds      Figure
+==========  =======  =========  =================================================
+bw_share    default  1, 3, 4    Port 0 share 0.750 in each run
+bw_share    min      2          Port 0 share 0.517 (no check)
+dt_sweep    default  1, 3       Peak equal to the bound for every k
+dt_sweep    min      2          Peak equal to the bound for every k
+row_hits    default  1, 3, 4    97.4%, 97.9% and 97.9% of the FR-FCFS count
+row_hits    min      2, 5       98.9% and 99.0% of the FR-FCFS count
+==========  =======  =========  =================================================

@@ -70,3 +70,10 @@ import "DPI-C" function int lmf_model_coh_req(
   input bit [63:0] mask, input longint cycle);
 import "DPI-C" function int lmf_model_coh_rsp(
   input int op, input int tag, input bit [511:0] data, input int error, input longint cycle);
+
+// Greedy FR-FCFS row-hit reference
+import "DPI-C" function void lmf_frfcfs_clear();
+import "DPI-C" function int lmf_frfcfs_push(input int subch, input int bank, input int row);
+import "DPI-C" function int lmf_frfcfs_length(input int subch);
+import "DPI-C" function int lmf_frfcfs_hits(input int subch, input int queue_size);
+import "DPI-C" function int lmf_frfcfs_fcfs_hits(input int subch);

@@ -41,6 +41,9 @@ package lmf_tests_pkg;
   `include "coh_quiesce.svh"
   `include "coh_errors.svh"
   `include "coh_reset.svh"
+  `include "bw_share.svh"
+  `include "dt_sweep.svh"
+  `include "row_hits.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -202,6 +205,18 @@ package lmf_tests_pkg;
       end
       "coh_reset": begin
         coh_reset_test test = new();
+        return test;
+      end
+      "bw_share": begin
+        bw_share_test test = new();
+        return test;
+      end
+      "dt_sweep": begin
+        dt_sweep_test test = new();
+        return test;
+      end
+      "row_hits": begin
+        row_hits_test test = new();
         return test;
       end
       default: return null;
