@@ -18,20 +18,20 @@ with ``LmfCfgMin`` when it is compiled with ``+define+LMF_BUILD_MIN``. The
 files it needs are listed in ``dv/tb/tb.f``. The bench classes are in the
 package ``lmf_tb_pkg`` and the tests in ``lmf_tests_pkg``.
 
-==================  ==========================================================
-Component           Job
-==================  ==========================================================
-AXI master (x3)     Issues AR and AW bursts with random delays, holds each
-                    payload until ready, sends W beats in AW order with random
-                    gaps, drives RREADY and BREADY with a programmable
-                    probability, and keeps the outstanding bursts per ID.
-Back-end model (x2) Takes commands, returns credits, keeps the memory image,
-                    models bank timing and refresh, returns reads out of order
-                    and sends bank events. It is not reset with the block.
-APB driver          Reads and writes registers with PSTRB and reports PSLVERR.
-Event monitor       Reports every admit and pick event to the model.
-Watchdog            Fails the test when it runs past its cycle budget.
-==================  ==========================================================
+====================  ==========================================================
+Component             Job
+====================  ==========================================================
+AXI master (x3)       Issues AR and AW bursts with random delays, holds each
+                      payload until ready, sends W beats in AW order with random
+                      gaps, drives RREADY and BREADY with a programmable
+                      probability, and keeps the outstanding bursts per ID.
+Back-end model (x2)   Takes commands, returns credits, keeps the memory image,
+                      models bank timing and refresh, returns reads out of order
+                      and sends bank events. It is not reset with the block.
+APB driver            Reads and writes registers with PSTRB and reports PSLVERR.
+Event monitor         Reports every admit and pick event to the model.
+Watchdog              Fails the test when it runs past its cycle budget.
+====================  ==========================================================
 
 The bench drives its inputs just after each rising edge and samples
 everything at the falling edge, where every signal has settled to the value
