@@ -143,45 +143,45 @@ Quiet                           A burst is still outstanding at the end of a
 Tests
 -----
 
-==================  ===========================================  ==========================================
-Test                Stimulus                                     Checks and measures
-==================  ===========================================  ==========================================
-rd_smoke            Single-line reads, first on each port        Data, responses, one burst at a time
+==================  =============================================  ===========================================
+Test                Stimulus                                       Checks and measures
+==================  =============================================  ===========================================
+rd_smoke            Single-line reads, first on each port          Data, responses, one burst at a time
                     alone, then on all three
-rd_random           400 random bursts per port: INCR and WRAP,   Data and order with RREADY at 90%
+rd_random           400 random bursts per port: INCR and WRAP,     Data and order with RREADY at 90%
                     SIZE 1 to 64 bytes, unaligned INCR starts,
                     IDs 0 to 7, non-modifiable bursts
-rd_narrow_wrap      Every SIZE below 64 bytes with LEN x SIZE    Data and RLAST of WRAP bursts that leave
-                    above 64 bytes, every aligned start,         their first line and request it twice
+rd_narrow_wrap      Every SIZE below 64 bytes with LEN x SIZE      Data and RLAST of WRAP bursts that leave
+                    above 64 bytes, every aligned start,           their first line and request it twice
                     three rounds
-rd_backpressure     Random bursts with RREADY high 10% of the    R stays stable and in order under stalls
+rd_backpressure     Random bursts with RREADY high 10% of the      R stays stable and in order under stalls
                     time
-be_credit_starve    Random bursts, credits returned after 40     No command without a credit
+be_credit_starve    Random bursts, credits returned after 40       No command without a credit
                     to 200 cycles
-refresh             Random bursts with refresh on                Commands delayed by refresh, and at least
-                                                                 one per subchannel
-rd_errors           Random bursts mixed with FIXED, illegal      SLVERR for the whole burst, DECERR per
-                    WRAP length or alignment, INCR across 4 KB,  line beyond capacity, OKAY for exclusive
-                    SIZE 128 bytes, lines beyond capacity and    reads, SLVERR on returns with the error
-                    exclusive reads; 5% of returns with error    flag
-reset_mid_traffic   Four resets of 1 to 12 cycles with at least  Every read after reset answered, no stale
-                    12 reads in the back ends, back ends         return delivered as data, outputs low
-                    finishing or dropping; reads offered from    from the assertion on, a read offered
-                    the first cycle after each reset             in the first cycle the ports open
-idle_latency        24 single reads into an idle block           Cycles from AR handshake to the edge the
-                                                                 back end samples the command; fails above 6
-dispatch_rate       Single-line reads on random lines, IDs 0     Picks per subchannel per cycle over 10,000
-                    to 255, all ports saturating                 cycles after 2,000 of warm-up; fails below
-                                                                 0.97
-rob_limits          Port 2 fills one bank per subchannel to      Every read answered, and each older line
-                    the bank cap with the banks slowed to 120    admitted only once its port holds its
-                    cycles. Ports 0 and 1, one ID each, read     ROB limit in the other half (design
-                    one line of the capped bank in the other     review finding 5)
+refresh             Random bursts with refresh on                  Commands delayed by refresh, and at least
+                                                                   one per subchannel
+rd_errors           Random bursts mixed with FIXED, illegal        SLVERR for the whole burst, DECERR per
+                    WRAP length or alignment, INCR across 4 KB,    line beyond capacity, OKAY for exclusive
+                    SIZE 128 bytes, lines beyond capacity and      reads, SLVERR on returns with the error
+                    exclusive reads; 5% of returns with error      flag
+reset_mid_traffic   Four resets of 1 to 12 cycles with at least    Every read after reset answered, no stale
+                    12 reads in the back ends, back ends           return delivered as data, outputs low
+                    finishing or dropping; reads offered from      from the assertion on, a read offered
+                    the first cycle after each reset               in the first cycle the ports open
+idle_latency        24 single reads into an idle block             Cycles from AR handshake to the edge the
+                                                                   back end samples the command; fails above 6
+dispatch_rate       Single-line reads on random lines, IDs 0       Picks per subchannel per cycle over 10,000
+                    to 255, all ports saturating                   cycles after 2,000 of warm-up; fails below
+                                                                   0.97
+rob_limits          Port 2 fills one bank per subchannel to        Every read answered, and each older line
+                    the bank cap with the banks slowed to 120      admitted only once its port holds its
+                    cycles. Ports 0 and 1, one ID each, read       ROB limit in the other half (design
+                    one line of the capped bank in the other       review finding 5)
                     subchannel, then 70 in their own; three
                     rounds
-random_start        Random register contents at start, then     Every control output known from the first
-                    random reads and a second reset              reset on, and traffic answered
-==================  ===========================================  ==========================================
+random_start        Random register contents at start, then     E  very control output known from the first
+                    random reads and a second reset                reset on, and traffic answered
+==================  =============================================  ===========================================
 
 Besides the rate, ``dispatch_rate`` sorts the cycles without a pick into
 those short of a back-end credit, those with an empty pool and those with
@@ -295,37 +295,37 @@ sticky bit and the first-error capture. Each accepted write to a protected
 register also loads the new fields into the model and into the bench's
 address decoder, so traffic after a remap is checked under the new map.
 
-=================  ==========================================  ==========================================
-Test               Stimulus                                    Checks
-=================  ==========================================  ==========================================
-csr_regs           Every register read after reset; writes to  Reset values of both builds, STATUS and
-                   the read-only and reserved words; CTRL and  OCC of the idle block, reserved bits read
-                   IRQ_ENABLE with every strobe pattern;       zero, strobes honoured, PPROT ignored;
-                   every protected register rewritten with     traffic after the reset values are
-                   random legal values and random strobes      restored
+=================  ============================================  ==========================================
+Test               Stimulus                                      Checks
+=================  ============================================  ==========================================
+csr_regs           Every register read after reset; writes to    Reset values of both builds, STATUS and
+                   the read-only and reserved words; CTRL and    OCC of the idle block, reserved bits read
+                   IRQ_ENABLE with every strobe pattern;         zero, strobes honoured, PPROT ignored;
+                   every protected register rewritten with       traffic after the reset values are
+                   random legal values and random strobes        restored
                    under quiesce, then restored
-csr_refuse         Protected writes with QUIESCE clear, with   PSLVERR, no register changed, REFUSED
-                   QUIESCE set while a write waits for its     sticky, the first refusal captured; each
-                   data, and every illegal value of the        boundary value accepted
+csr_refuse         Protected writes with QUIESCE clear, with     PSLVERR, no register changed, REFUSED
+                   QUIESCE set while a write waits for its       sticky, the first refusal captured; each
+                   data, and every illegal value of the          boundary value accepted
                    legal-value table with its boundary
-csr_errors         FIXED read, WRAP write of three beats,      Status bit, ERR_INFO source and kind,
-                   read and write beyond capacity, early and   ERR_ADDR, capture kept until every bit is
-                   missing WLAST on every port; a back-end     cleared, write one to clear
+csr_errors         FIXED read, WRAP write of three beats,        Status bit, ERR_INFO source and kind,
+                   read and write beyond capacity, early and     ERR_ADDR, capture kept until every bit is
+                   missing WLAST on every port; a back-end       cleared, write one to clear
                    return with its error flag; unmapped and
                    refused APB accesses
-quiesce_remap      Random traffic on three ports; twice, set   No AR or AW taken during quiesce, IDLE
-                   QUIESCE, poll IDLE, move the subchannel,    rises, every write accepted; data and
-                   bank and bank-group bits, set hash masks    responses checked under each map
+quiesce_remap      Random traffic on three ports; twice, set     No AR or AW taken during quiesce, IDLE
+                   QUIESCE, poll IDLE, move the subchannel,      rises, every write accepted; data and
+                   bank and bank-group bits, set hash masks      responses checked under each map
                    and row width, rewrite the class, limit,
                    weight and scheduler fields, clear QUIESCE
-quiesce_wdata      Two writes accepted with W held 300 to 500  IDLE low while data is missing, the held
-                   cycles, QUIESCE set, new bursts queued on   beats taken, no AR or AW taken, IDLE high
-                   port 2                                      after B, then a protected write accepted
-csr_reset          Registers programmed, traffic running,     The opening read returns the reset value,
-                   reset for 1 to 10 cycles with an APB read,  a protected write is refused, every
-                   then a protected write, and AR and AW on    register at its reset value, traffic
-                   every port waiting as the block opens       answered
-=================  ==========================================  ==========================================
+quiesce_wdata      Two writes accepted with W held 300 to 500    IDLE low while data is missing, the held
+                   cycles, QUIESCE set, new bursts queued on     beats taken, no AR or AW taken, IDLE high
+                   port 2                                        after B, then a protected write accepted
+csr_reset          Registers programmed, traffic running,     T  he opening read returns the reset value,
+                   reset for 1 to 10 cycles with an APB read,    a protected write is refused, every
+                   then a protected write, and AR and AW on      register at its reset value, traffic
+                   every port waiting as the block opens         answered
+=================  ============================================  ==========================================
 
 The register page leaves open which address an AXI port reports with an
 error. ``csr_errors`` accepts the burst address or the line address for a
@@ -380,50 +380,50 @@ driven without credits, also with QUIESCE set, next to AXI traffic. The test
 fails if a credit is granted, a response is sent, ``coh_quiesce_req`` rises or
 any ERR_STATUS bit is set, and IDLE must still rise.
 
-=============  ==========================================  ==========================================
-Test           Stimulus                                    Checks and measures
-=============  ==========================================  ==========================================
-coh_smoke      On each subchannel, four rounds of a        Each request answered exactly once, read
-               ReadLine, WriteFull, ReadLine, WritePartial data compared with the expected line in
-               and ReadLine to one line, one request at a  the test as well as by the model, every
-               time; a partial write to a fresh line; 24   credit back at the end
+=============  ===========================================  ==========================================
+Test           Stimulus                                     Checks and measures
+=============  ===========================================  ==========================================
+coh_smoke      On each subchannel, four rounds of a         Each request answered exactly once, read
+               ReadLine, WriteFull, ReadLine, WritePartial  data compared with the expected line in
+               and ReadLine to one line, one request at a   the test as well as by the model, every
+               time; a partial write to a fresh line; 24    credit back at the end
                mixed requests at once
-coh_random     1,500 coherent requests (40% reads, the     Data of every coherent and AXI read per
-               rest full and partial writes), 70% of them  byte, every request answered, every entry
-               in four shared 4 KB pages, with 200 random  picked, every credit back
+coh_random     1,500 coherent requests (40% reads, the      Data of every coherent and AXI read per
+               rest full and partial writes), 70% of them   byte, every request answered, every entry
+               in four shared 4 KB pages, with 200 random   picked, every credit back
                AXI bursts per port in the same pages,
                RREADY and BREADY at 90%
-coh_starve     All three ports keep eight single-line      Worst wait from admission to dispatch per
-               best-effort reads queued to one row of one  subchannel over 20,000 cycles after 2,000
-               bank in each subchannel; the home node      of warm-up, printed with the mean; fails
-               keeps 16 reads outstanding per subchannel   above 256 cycles or with fewer than 100
-               to other rows of that bank; refresh on      coherent picks per subchannel
-coh_pool_full  Reserves set to 16 coherent and 48          OCC shows 48 best-effort entries before
-               best-effort; back-end credits held for      and 16 coherent after; each coherent admit
-               1,500 cycles so that 72 reads with distinct event at most 4 cycles after arrival;
-               IDs fill the pool; then 16 mixed coherent   all answered once the credits return
+coh_starve     All three ports keep eight single-line       Worst wait from admission to dispatch per
+               best-effort reads queued to one row of one   subchannel over 20,000 cycles after 2,000
+               bank in each subchannel; the home node       of warm-up, printed with the mean; fails
+               keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
+               to other rows of that bank; refresh on       coherent picks per subchannel
+coh_pool_full  Reserves set to 16 coherent and 48           OCC shows 48 best-effort entries before
+               best-effort; back-end credits held for       and 16 coherent after; each coherent admit
+               1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
+               IDs fill the pool; then 16 mixed coherent    all answered once the credits return
                requests to that subchannel; four rounds
                alternating subchannels
-coh_quiesce    QUIESCE with an idle home node holding 32   IDLE within 64 cycles of the later of the
-               credits, after drained traffic, and four    QUIESCE write and the last pick, coherent
-               times while a stream of coherent requests   response, R or B beat; IDLE never high
-               is in flight and credits are unspent        with a coherent request outstanding; no
-               (subchannel 0 returns reads after 200 to    credit granted while ``coh_quiesce_req``
-               400 cycles); a protected write under        is high; 16 credits per subchannel
-               quiesce                                     granted within 64 cycles of the clear
-coh_errors     A ReadLine, WriteFull and WritePartial      Request dropped and never admitted;
-               without a credit once the 16 credits of a   COH_CREDIT and COH_DECODE set, ERR_INFO
-               subchannel are held by slow reads; a        source 3 with the kind of the first error,
-               ReadLine, WriteFull and WritePartial        ERR_ADDR zero, capture kept while a bit
-               beyond capacity on each subchannel, twice;  stays set; error responses without
-               IRQ_ENABLE changed between them             admission and every credit back; ``irq``
-                                                           follows ERR_STATUS and IRQ_ENABLE
-coh_reset      Four resets of 1 to 12 cycles, 60 to 400    No old response delivered, no credit kept
-               cycles into a stream of 40 coherent         over the reset, a request in the first
-               requests and AXI traffic; read latency 20   cycle after the first grant, traffic after
-               to 150 cycles; four requests queued for     the reset answered and every credit back
+coh_quiesce    QUIESCE with an idle home node holding 32    IDLE within 64 cycles of the later of the
+               credits, after drained traffic, and four     QUIESCE write and the last pick, coherent
+               times while a stream of coherent requests    response, R or B beat; IDLE never high
+               is in flight and credits are unspent         with a coherent request outstanding; no
+               (subchannel 0 returns reads after 200 to     credit granted while ``coh_quiesce_req``
+               400 cycles); a protected write under         is high; 16 credits per subchannel
+               quiesce                                      granted within 64 cycles of the clear
+coh_errors     A ReadLine, WriteFull and WritePartial       Request dropped and never admitted;
+               without a credit once the 16 credits of a    COH_CREDIT and COH_DECODE set, ERR_INFO
+               subchannel are held by slow reads; a         source 3 with the kind of the first error,
+               ReadLine, WriteFull and WritePartial         ERR_ADDR zero, capture kept while a bit
+               beyond capacity on each subchannel, twice;   stays set; error responses without
+               IRQ_ENABLE changed between them              admission and every credit back; ``irq``
+                                                            follows ERR_STATUS and IRQ_ENABLE
+coh_reset      Four resets of 1 to 12 cycles, 60 to 400     No old response delivered, no credit kept
+               cycles into a stream of 40 coherent          over the reset, a request in the first
+               requests and AXI traffic; read latency 20    cycle after the first grant, traffic after
+               to 150 cycles; four requests queued for      the reset answered and every credit back
                the reopening
-=============  ==========================================  ==========================================
+=============  ===========================================  ==========================================
 
 ``coh_starve`` sets a refresh period of 1,400 cycles and a blackout of 120
 cycles, which is DDR5 refresh (3.9 us, about 300 ns) at 360 MHz rounded up.
@@ -450,9 +450,9 @@ Apart from ``dt_sweep``, the back end returns each credit 1 to 2 cycles after
 its command, so it accepts one line per subchannel per cycle. The other timing
 values are the defaults.
 
-==========  ============================================  =============================================
+==========  ============================================  ==============================================
 Test        Stimulus                                      Checks and measures
-==========  ============================================  =============================================
+==========  ============================================  ==============================================
 bw_share    Weights 3, 1 and 1 for ports 0, 1 and 2,      Read lines admitted per port, counted from the
             programmed under quiesce. Ports 0 and 1 each  admit events over 20,000 lines after 2,000
             keep 16 single-line reads queued on random    cycles of warm-up. In the default build port
@@ -472,7 +472,7 @@ row_hits    Each port streams 2,048 sequential            Back-end commands that
             bank 0 and differ in row only, so the         count of the trace served in arrival order is
             streams meet in the same banks. Read latency  printed beside them
             10 to 40
-==========  ============================================  =============================================
+==========  ============================================  ==============================================
 
 The credit delay of ``dt_sweep`` holds picks to about 0.4 per cycle, so the
 pool fills until the class rule refuses. The short read latency keeps the
