@@ -321,7 +321,7 @@ quiesce_remap      Random traffic on three ports; twice, set     No AR or AW tak
 quiesce_wdata      Two writes accepted with W held 300 to 500    IDLE low while data is missing, the held
                    cycles, QUIESCE set, new bursts queued on     beats taken, no AR or AW taken, IDLE high
                    port 2                                        after B, then a protected write accepted
-csr_reset          Registers programmed, traffic running,     T  he opening read returns the reset value,
+csr_reset          Registers programmed, traffic running,        The opening read returns the reset value,
                    reset for 1 to 10 cycles with an APB read,    a protected write is refused, every
                    then a protected write, and AR and AW on      register at its reset value, traffic
                    every port waiting as the block opens         answered
