@@ -179,7 +179,7 @@ rob_limits          Port 2 fills one bank per subchannel to        Every read an
                     one line of the capped bank in the other       review finding 5)
                     subchannel, then 70 in their own; three
                     rounds
-random_start        Random register contents at start, then     E  very control output known from the first
+random_start        Random register contents at start, then        Every control output known from the first
                     random reads and a second reset                reset on, and traffic answered
 ==================  =============================================  ===========================================
 
