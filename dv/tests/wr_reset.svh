@@ -51,6 +51,11 @@ class wr_reset_test extends wr_test_base;
       fork
         env.reset_block(length);
       join_none
+
+      // Queue after the bench has seen the reset, which forgets every queued burst
+      while (env.sys.rst_n !== 1'b0) @(posedge env.sys.clk);
+      @(negedge env.sys.clk);
+      @(posedge env.sys.clk);
       env.master[held].w_gap_percent = 0;
       foreach (env.master[port]) begin
         axi_burst r = gen.single_line(gen.random_line());
