@@ -68,7 +68,7 @@ int lmf_bank_index(const struct lmf_dram *dram);
 uint8_t lmf_init_byte(uint64_t key, int byte);
 int lmf_split_burst(uint64_t addr, int len, int size, int burst, struct lmf_split *split);
 int lmf_class_admits(const int occupancy[LMF_CLASSES], const int reserve[LMF_CLASSES],
-                     const int alpha_exp[LMF_CLASSES], int cls, int takes_entry);
+                     const int alpha_exp[LMF_CLASSES], int cls);
 
 // Session
 void lmf_model_init(int build_min, int seed);

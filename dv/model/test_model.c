@@ -8,13 +8,13 @@
 static int failures;
 static int checks;
 
-#define EXPECT(condition)                                                       \
-  do {                                                                          \
-    checks++;                                                                   \
-    if (!(condition)) {                                                         \
-      failures++;                                                               \
+#define EXPECT(condition)                                                     \
+  do {                                                                        \
+    checks++;                                                                 \
+    if (!(condition)) {                                                       \
+      failures++;                                                             \
       printf("test_model: FAIL %s:%d: %s\n", __FILE__, __LINE__, #condition); \
-    }                                                                           \
+    }                                                                         \
   } while (0)
 
 struct line_words {
@@ -37,15 +37,16 @@ static void pattern(uint8_t bytes[64], uint8_t seed) {
 static void test_map(void) {
   struct lmf_map map;
   struct lmf_dram dram;
-  uint64_t line = 1ull | (0x2Aull << 1) | (5ull << 7) | (2ull << 10) | (1ull << 12) | (0x1234ull << 13);
+  uint64_t line =
+      1ull | (0x2Aull << 1) | (5ull << 7) | (2ull << 10) | (1ull << 12) | (0x1234ull << 13);
 
   printf("test_model: address map and hash\n");
   lmf_map_default(&map);
   lmf_map_line(&map, line, &dram);
   EXPECT(dram.subch == 1 && dram.column == 0x2A && dram.bank_group == 5 && dram.bank == 2);
   EXPECT(dram.rank == 1 && dram.row == 0x1234 && !dram.beyond);
-  EXPECT(lmf_dram_key(&dram) == ((1ull << 30) | (1ull << 29) | (5ull << 26) | (2ull << 24) |
-                                 (0x1234ull << 6) | 0x2A));
+  EXPECT(lmf_dram_key(&dram) ==
+         ((1ull << 30) | (1ull << 29) | (5ull << 26) | (2ull << 24) | (0x1234ull << 6) | 0x2A));
   EXPECT(lmf_bank_index(&dram) == ((1 << 5) | (5 << 2) | 2));
 
   // Row 0x1234 has bit 2 set and an even count in bits 4 and 5
@@ -78,7 +79,8 @@ static void test_map(void) {
   for (int i = 0; i < 6; i++) map.column_bit[i] = 6 + i;
   map.row_bits = 18;
   lmf_map_line(&map, (1ull << 33) | (0x5ull << 12) | 0x3, &dram);
-  EXPECT(dram.subch == 1 && dram.rank == 1 && dram.bank_group == 1 && dram.row == 5 && !dram.beyond);
+  EXPECT(dram.subch == 1 && dram.rank == 1 && dram.bank_group == 1 && dram.row == 5 &&
+         !dram.beyond);
 }
 
 // Initial contents of an unwritten line
@@ -96,32 +98,32 @@ static void test_class(void) {
   int occupancy[4] = {0, 4, 10, 0};
 
   printf("test_model: class rule\n");
-  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 2));
   alpha[2] = -3;
-  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 2));
   occupancy[2] = 7;
-  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 2));
 
   // F = 9 and u = 1 at 2^-3 admits because 8 < 9
   occupancy[2] = 5;
   occupancy[3] = 30;
-  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 2));
   occupancy[3] = 31;
-  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 2, 1));
+  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 2));
 
   // Below the reserve always admits
   occupancy[1] = 3;
   occupancy[3] = 40;
-  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 1, 1));
-  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 3, 1));
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 1));
+  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 3));
 
   // u < 8 F at 2^3
   alpha[3] = 3;
   occupancy[2] = 4;
   occupancy[3] = 4 + 31;
-  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 3, 1));
+  EXPECT(lmf_class_admits(occupancy, reserve, alpha, 3));
   occupancy[3] = 4 + 32;
-  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 3, 1));
+  EXPECT(!lmf_class_admits(occupancy, reserve, alpha, 3));
 }
 
 // WRAP order, narrow runs and burst errors
@@ -339,10 +341,26 @@ static void test_order_rules(void) {
   lmf_model_set_class(LMF_CLASS_BE, 1, 5);
   for (int line = 0; line < 12; line++) {
     lmf_model_ar(0, 1, (LINE + 2 * (uint64_t)line) << 6, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100 + line);
-    lmf_model_admit(0, line, LMF_CLASS_BE, 0, LINE + 2 * (uint64_t)line, 0, 0, 0, 0, line, 1, 101 + line);
+    lmf_model_admit(0, line, LMF_CLASS_BE, 0, LINE + 2 * (uint64_t)line, 0, 0, 0, 0, line, 1,
+                    101 + line);
   }
   lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 150);
   EXPECT(lmf_model_error_count() == 6);
+
+  // A starved entry turns urgent and must win over a younger pick of its bank
+  lmf_model_init(0, 9);
+  lmf_model_set_sched(32, 8, 8, 128, 4, 2, 512, 16);
+  for (int line = 0; line < 4; line++) {
+    lmf_model_ar(0, line, (LINE + 2 * (uint64_t)line) << 6, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+    lmf_model_admit(0, line, LMF_CLASS_BE, 0, LINE + 2 * (uint64_t)line, 0, 0, 0, 0, line, line,
+                    101 + line);
+  }
+  EXPECT(lmf_model_pick(0, 1, LMF_TIER_REST, 0, 0, 110) == 0);
+  lmf_model_be_cmd(0, 0, 0, 2, 0, 0, 1, 1, 0, 0, zero.data, zero.mask, 110);
+  EXPECT(lmf_model_pick(0, 2, LMF_TIER_REST, 0, 0, 115) == 0);
+  lmf_model_be_cmd(0, 0, 0, 2, 0, 0, 2, 2, 0, 0, zero.data, zero.mask, 115);
+  EXPECT(lmf_model_pick(0, 3, LMF_TIER_REST, 0, 0, 130) != 0);
+  lmf_model_be_cmd(0, 0, 0, 2, 0, 0, 3, 3, 0, 0, zero.data, zero.mask, 130);
 
   // A pick of a coherent-tier entry while an older coherent entry was eligible
   lmf_model_init(0, 7);
@@ -355,7 +373,8 @@ static void test_order_rules(void) {
     EXPECT(lmf_model_pick(0, 1, LMF_TIER_COH, 0, 0, 130) != 0);
     lmf_model_be_cmd(0, 0, 0, 2, 0, 0, 1, 1, 0, 0, zero.data, zero.mask, 130);
     memset(&read_words, 0, sizeof(read_words));
-    for (int k = 0; k < 64; k++) read_words.data[k / 4] |= (uint32_t)lmf_init_byte(2ull << 26 | 1, k) << (8 * (k % 4));
+    for (int k = 0; k < 64; k++)
+      read_words.data[k / 4] |= (uint32_t)lmf_init_byte(2ull << 26 | 1, k) << (8 * (k % 4));
     EXPECT(lmf_model_be_ret(0, 1, read_words.data, 0, 140) == 0);
     EXPECT(lmf_model_coh_rsp(LMF_COH_READ_DATA, 6, read_words.data, 0, 141) == 0);
   }

@@ -1,0 +1,480 @@
+// Reference model picks and back end
+
+#include <stdio.h>
+#include <string.h>
+
+#include "lmf_model_state.h"
+
+// ---------------------------------------------------------------------------
+// Bank shadow as the events describe it
+
+static int bank_state_at(const struct bank_state *bank, uint64_t cycle, int *open, uint32_t *row) {
+  for (int i = bank->events - 1; i >= 0 && i >= bank->events - LMF_BANK_HISTORY; i--) {
+    const struct bank_event *event = &bank->history[i % LMF_BANK_HISTORY];
+    if (event->cycle <= cycle) {
+      *open = event->open;
+      *row = event->row;
+      return 1;
+    }
+  }
+  if (bank->events > LMF_BANK_HISTORY) return 0;
+  *open = 0;
+  *row = 0;
+  return 1;
+}
+
+// Tell whether the row was open at some time in [from, to]: 1 yes, 0 never, -1 unknown
+static int row_open_sometime(const struct bank_state *bank, uint32_t row, uint64_t from,
+                             uint64_t to) {
+  int open;
+  uint32_t open_row;
+  if (!bank_state_at(bank, from, &open, &open_row)) return -1;
+  if (open && open_row == row) return 1;
+  for (int i = 0; i < bank->events && i < LMF_BANK_HISTORY; i++) {
+    const struct bank_event *event = &bank->history[i];
+    if (event->cycle > from && event->cycle <= to && event->open && event->row == row) return 1;
+  }
+  return 0;
+}
+
+// Find the event that left the row open through [from, to], or return 0
+static uint64_t row_open_throughout(const struct bank_state *bank, uint32_t row, uint64_t from,
+                                    uint64_t to) {
+  const struct bank_event *newest;
+  if (bank->events == 0) return 0;
+  newest = &bank->history[(bank->events - 1) % LMF_BANK_HISTORY];
+  if (newest->cycle > from || !newest->open || newest->row != row) return 0;
+  (void)to;
+  return newest->cycle ? newest->cycle : 1;
+}
+
+static int bank_ready_since(const struct subch_state *subch, const struct req *req, uint64_t from) {
+  const struct bank_state *bank = &subch->bank[req->bank];
+  int rank = req->dram.rank;
+  if (bank->events > 0) {
+    const struct bank_event *newest = &bank->history[(bank->events - 1) % LMF_BANK_HISTORY];
+    if (newest->cycle + (uint64_t)newest->busy + LMF_BANK_MARGIN > from) return 0;
+  }
+  if (subch->refresh_high[rank]) return 0;
+  if (subch->refresh_ever[rank] && subch->refresh_fall[rank] + LMF_BANK_MARGIN > from) return 0;
+  if (bank->picked_ever && bank->last_pick + (uint64_t)lmf_state.bank_gap + LMF_BANK_MARGIN > from)
+    return 0;
+  return 1;
+}
+
+// Decide whether the entry was eligible for the whole window, as far as the model can tell.
+// A pick to the entry's own bank proves that bank ready, so the caller can skip that part.
+static int surely_eligible(const struct subch_state *subch, const struct req *req, uint64_t from,
+                           int bank_known_ready) {
+  if (req->forwarded || req->nonmod || req->admit_cycle > from) return 0;
+  for (const struct req *older = req->line_prev; older; older = older->line_prev)
+    if (lmf_backend_bound(older) && (!older->picked || older->pick_cycle > from)) return 0;
+  if (req->write) {
+    if (!lmf_group_complete_by(req, from)) return 0;
+    if (req->pins > 0 || (req->unpin_cycle && req->unpin_cycle + LMF_BANK_MARGIN > from)) return 0;
+  }
+  return bank_known_ready || bank_ready_since(subch, req, from);
+}
+
+static int surely_urgent(const struct req *req, uint64_t from) {
+  return lmf_state.starve_threshold > 0 && req->bypasses >= lmf_state.starve_threshold &&
+         req->urgent_cycle <= from;
+}
+
+// ---------------------------------------------------------------------------
+// Picks
+
+static int check_tier(int subch_index, struct req *req, int tier, uint64_t cycle) {
+  struct subch_state *subch = &lmf_state.subch[subch_index];
+  const char *where = lmf_where_subch(subch_index);
+  const struct bank_state *bank = &subch->bank[req->bank];
+  uint64_t from = cycle > LMF_PIPE_WINDOW ? cycle - LMF_PIPE_WINDOW : 0;
+  int errors = 0;
+
+  // Check the tiers the entry can belong to
+  if (req->forwarded) {
+    if (tier == LMF_TIER_REST || (tier == LMF_TIER_COH && req->cls != LMF_CLASS_COH))
+      errors += lmf_fail(cycle, where, "forwarded read entry %d picked from the %s tier",
+                         req->entry, lmf_tier_name[tier]);
+    return errors;
+  }
+  if (req->cls == LMF_CLASS_COH && tier != LMF_TIER_URGENT && tier != LMF_TIER_COH)
+    errors += lmf_fail(cycle, where, "coherent entry %d picked from the %s tier", req->entry,
+                       lmf_tier_name[tier]);
+  if (req->cls != LMF_CLASS_COH && tier == LMF_TIER_COH)
+    errors += lmf_fail(cycle, where, "class %s entry %d picked from the coherent tier",
+                       lmf_class_name[req->cls], req->entry);
+  if (surely_urgent(req, from) && tier != LMF_TIER_URGENT)
+    errors += lmf_fail(cycle, where,
+                       "entry %d with %d bypasses (threshold %d, reached in cycle %llu) picked "
+                       "from the %s tier",
+                       req->entry, req->bypasses, lmf_state.starve_threshold,
+                       (unsigned long long)req->urgent_cycle, lmf_tier_name[tier]);
+
+  // Check row-hit claims against the events
+  if (tier == LMF_TIER_HIT) {
+    uint64_t early = cycle > LMF_PIPE_WINDOW + 2 ? cycle - LMF_PIPE_WINDOW - 2 : 0;
+    if (row_open_sometime(bank, req->dram.row, early, cycle) == 0)
+      errors += lmf_fail(cycle, where,
+                         "entry %d (bank %d row 0x%x) picked as a row hit, but no event left "
+                         "that row open since cycle %llu",
+                         req->entry, req->bank, req->dram.row, (unsigned long long)early);
+  }
+  if (tier == LMF_TIER_REST && req->cls != LMF_CLASS_COH && cycle > LMF_PIPE_WINDOW + 4) {
+    uint64_t event_cycle =
+        row_open_throughout(bank, req->dram.row, cycle - LMF_PIPE_WINDOW - 4, cycle);
+    if (event_cycle &&
+        (req->admit_cycle + 4 <= event_cycle || req->admit_cycle >= event_cycle + LMF_PIPE_WINDOW))
+      errors += lmf_fail(cycle, where,
+                         "entry %d (bank %d row 0x%x) picked from the rest tier, but the "
+                         "event of cycle %llu left its row open",
+                         req->entry, req->bank, req->dram.row, (unsigned long long)event_cycle);
+  }
+
+  // Look for surely eligible entries of a higher tier, or older ones of this tier
+  for (int e = 0; e < LMF_ENTRIES; e++) {
+    struct req *other = subch->entry[e];
+    int other_tier;
+    if (!other || other == req || !surely_eligible(subch, other, from, other->bank == req->bank))
+      continue;
+    if (surely_urgent(other, from))
+      other_tier = LMF_TIER_URGENT;
+    else if (other->cls == LMF_CLASS_COH)
+      other_tier = LMF_TIER_COH;
+    else
+      continue;
+    if (other_tier < tier)
+      errors += lmf_fail(cycle, where,
+                         "entry %d picked from the %s tier while entry %d (%s tier) was "
+                         "eligible since cycle %llu",
+                         req->entry, lmf_tier_name[tier], e, lmf_tier_name[other_tier],
+                         (unsigned long long)from);
+    else if (other_tier == tier && other->seq < req->seq)
+      errors += lmf_fail(cycle, where,
+                         "entry %d picked from the %s tier while older entry %d of that tier "
+                         "was eligible since cycle %llu",
+                         req->entry, lmf_tier_name[tier], e, (unsigned long long)from);
+  }
+  return errors;
+}
+
+int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode, int64_t cycle) {
+  int errors = lmf_advance(cycle);
+  struct subch_state *subch = &lmf_state.subch[subch_index & 1];
+  const char *where = lmf_where_subch(subch_index);
+  struct req *req;
+  (void)mode;
+
+  subch_index &= 1;
+  entry &= LMF_ENTRIES - 1;
+  tier &= 3;
+  lmf_state.count.picks++;
+
+  if (subch->pick.valid) errors += lmf_fail(cycle, where, "second pick in one cycle");
+  req = subch->entry[entry];
+  if (!req)
+    return errors + lmf_fail(cycle, where, "pick of entry %d, which holds no request", entry);
+  if (!!forwarded != req->forwarded)
+    errors += lmf_fail(cycle, where, "pick of entry %d: forwarded expected %d, seen %d", entry,
+                       req->forwarded, !!forwarded);
+
+  // Check the ordering rules
+  if (!req->forwarded) {
+    for (struct req *older = req->line_prev; older; older = older->line_prev) {
+      if (lmf_backend_bound(older) && !older->picked) {
+        errors += lmf_fail(cycle, where,
+                           "entry %d (line 0x%llx) picked before older entry %d of its line", entry,
+                           (unsigned long long)req->line_addr, older->entry);
+        break;
+      }
+    }
+  }
+  if (req->write && req->pins > 0)
+    errors += lmf_fail(cycle, where, "write entry %d picked while %d forwarded reads pin it", entry,
+                       req->pins);
+  if (req->write && !lmf_group_complete_by(req, (uint64_t)cycle))
+    errors +=
+        lmf_fail(cycle, where, "write entry %d (line 0x%llx) picked before its data was complete",
+                 entry, (unsigned long long)req->line_addr);
+  if (req->nonmod && req->source < LMF_PORTS) {
+    for (int e = 0; e < LMF_ENTRIES; e++) {
+      struct req *other = subch->entry[e];
+      if (other && other != req && other->nonmod && other->source == req->source &&
+          other->id == req->id && other->write == req->write && other->seq < req->seq) {
+        errors += lmf_fail(
+            cycle, where, "non-modifiable entry %d picked before older entry %d of port %d ID 0x%x",
+            entry, e, req->source, req->id);
+        break;
+      }
+    }
+  }
+
+  // Check bank readiness where the events make it certain
+  if (!req->forwarded) {
+    struct bank_state *bank = &subch->bank[req->bank];
+    int rank = req->dram.rank;
+    if (bank->picked_ever && (uint64_t)cycle - bank->last_pick < (uint64_t)lmf_state.bank_gap)
+      errors +=
+          lmf_fail(cycle, where, "bank %d picked again %llu cycles after cycle %llu (bank_gap %d)",
+                   req->bank, (unsigned long long)((uint64_t)cycle - bank->last_pick),
+                   (unsigned long long)bank->last_pick, lmf_state.bank_gap);
+    if (bank->events > 0) {
+      const struct bank_event *newest = &bank->history[(bank->events - 1) % LMF_BANK_HISTORY];
+      if (newest->cycle + 6 <= (uint64_t)cycle &&
+          newest->cycle + (uint64_t)newest->busy >= (uint64_t)cycle + 2)
+        errors +=
+            lmf_fail(cycle, where,
+                     "entry %d picked while bank %d is busy until cycle %llu (event of "
+                     "cycle %llu)",
+                     entry, req->bank, (unsigned long long)(newest->cycle + (uint64_t)newest->busy),
+                     (unsigned long long)newest->cycle);
+    }
+    if (subch->refresh_high[rank] && subch->refresh_rise[rank] + 6 <= (uint64_t)cycle)
+      errors += lmf_fail(cycle, where,
+                         "entry %d picked while rank %d has been in refresh since cycle %llu",
+                         entry, rank, (unsigned long long)subch->refresh_rise[rank]);
+  }
+  errors += check_tier(subch_index, req, tier, (uint64_t)cycle);
+
+  lmf_trace(cycle, req->line_addr, "pick subch %d entry %d seq %llu tier %d", subch_index, entry,
+            (unsigned long long)req->seq, tier);
+
+  // Retire the entry
+  req->picked = 1;
+  req->pick_cycle = (uint64_t)cycle;
+  subch->entry[entry] = NULL;
+  subch->occupancy[req->cls]--;
+  if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank]--;
+
+  if (req->forwarded) {
+    if (req->target) {
+      req->target->pins--;
+      req->target->unpin_cycle = (uint64_t)cycle;
+    }
+    errors += lmf_compute_expect(req, (uint64_t)cycle, where);
+    lmf_line_retire(req->line);
+    return errors;
+  }
+
+  // Count bypasses of older entries of the bank
+  for (int e = 0; e < LMF_ENTRIES; e++) {
+    struct req *other = subch->entry[e];
+    if (other && !other->forwarded && other->bank == req->bank && other->seq < req->seq) {
+      other->bypasses++;
+      if (other->bypasses == lmf_state.starve_threshold) other->urgent_cycle = (uint64_t)cycle;
+    }
+  }
+  subch->bank[req->bank].picked_ever = 1;
+  subch->bank[req->bank].last_pick = (uint64_t)cycle;
+
+  subch->pick.valid = 1;
+  subch->pick.cycle = (uint64_t)cycle;
+  subch->pick.req = req;
+  subch->pick.tier = tier;
+  if (subch->cmd.valid) errors += lmf_pick_vs_cmd(subch_index, &subch->pick, &subch->cmd);
+  return errors;
+}
+
+// ---------------------------------------------------------------------------
+// Back-end commands and returns
+
+int lmf_pick_vs_cmd(int subch_index, struct pick_record *pick, struct cmd_record *cmd) {
+  struct subch_state *subch = &lmf_state.subch[subch_index];
+  const char *where = lmf_where_subch(subch_index);
+  struct req *req = pick->req;
+  uint64_t cycle = cmd->cycle;
+  int errors = 0;
+
+  pick->valid = 0;
+  cmd->valid = 0;
+
+  if (cmd->write != req->write)
+    return lmf_fail(cycle, where, "command write %d for entry %d, expected %d", cmd->write,
+                    req->entry, req->write);
+  if (cmd->rank != req->dram.rank || cmd->bank_group != req->dram.bank_group ||
+      cmd->bank != req->dram.bank || (uint32_t)cmd->row != req->dram.row ||
+      cmd->column != req->dram.column)
+    errors +=
+        lmf_fail(cycle, where,
+                 "command for line 0x%llx: expected rank %d group %d bank %d row 0x%x col %d, seen "
+                 "rank %d group %d bank %d row 0x%x col %d",
+                 (unsigned long long)req->line_addr, req->dram.rank, req->dram.bank_group,
+                 req->dram.bank, req->dram.row, req->dram.column, cmd->rank, cmd->bank_group,
+                 cmd->bank, cmd->row, cmd->column);
+  if (!req->write && cmd->tag != req->rob_tag)
+    errors += lmf_fail(cycle, where, "read command for line 0x%llx: expected tag %d, seen %d",
+                       (unsigned long long)req->line_addr, req->rob_tag, cmd->tag);
+  if (cmd->urgent != (pick->tier == LMF_TIER_URGENT))
+    errors += lmf_fail(cycle, where, "command urgent hint %d for a pick from the %s tier",
+                       cmd->urgent, lmf_tier_name[pick->tier]);
+  if (cmd->last_to_bank) {
+    for (int e = 0; e < LMF_ENTRIES; e++) {
+      struct req *other = subch->entry[e];
+      if (other && !other->forwarded && other->bank == req->bank &&
+          other->admit_cycle + LMF_PIPE_WINDOW <= cycle) {
+        errors += lmf_fail(cycle, where,
+                           "last_to_bank set on bank %d while entry %d (admitted in cycle %llu) "
+                           "waits for it",
+                           req->bank, e, (unsigned long long)other->admit_cycle);
+        break;
+      }
+    }
+  }
+
+  // Check that commands to one line leave in admission order
+  for (struct req *older = req->line_prev; older; older = older->line_prev) {
+    if (lmf_backend_bound(older) && !older->dispatched) {
+      errors += lmf_fail(cycle, where,
+                         "command for line 0x%llx (entry %d) sent before the older entry %d "
+                         "of the line",
+                         (unsigned long long)req->line_addr, req->entry, older->entry);
+      break;
+    }
+  }
+
+  // Check the write data and mask of the entry and its merges
+  if (req->write) {
+    uint8_t expected[LMF_LINE_BYTES];
+    uint64_t mask = lmf_group_mask(req);
+    for (int k = 0; k < LMF_LINE_BYTES; k++) expected[k] = req->data[k];
+    for (struct req *merge = req->merges; merge; merge = merge->merge_next)
+      for (int k = 0; k < LMF_LINE_BYTES; k++)
+        if ((merge->mask >> k) & 1) expected[k] = merge->data[k];
+    if (cmd->mask != mask)
+      errors += lmf_fail(cycle, where,
+                         "write command for line 0x%llx: expected mask 0x%016llx, seen 0x%016llx",
+                         (unsigned long long)req->line_addr, (unsigned long long)mask,
+                         (unsigned long long)cmd->mask);
+    for (int k = 0; k < LMF_LINE_BYTES; k++) {
+      if (((mask & cmd->mask) >> k) & 1 && cmd->data[k] != expected[k]) {
+        errors += lmf_fail(cycle, where,
+                           "write command for line 0x%llx byte %d: expected 0x%02x, seen 0x%02x",
+                           (unsigned long long)req->line_addr, k, expected[k], cmd->data[k]);
+        break;
+      }
+    }
+  }
+
+  lmf_trace(cycle, req->line_addr, "command %s entry %d mask 0x%016llx byte 1 0x%02x",
+            req->write ? "write" : "read", req->entry, (unsigned long long)cmd->mask, cmd->data[1]);
+  req->dispatched = 1;
+  for (struct req *merge = req->merges; merge; merge = merge->merge_next) merge->target_sent = 1;
+  if (req->write) lmf_line_retire(req->line);
+  return errors;
+}
+
+int lmf_model_be_cmd(int subch_index, int write, int rank, int bank_group, int bank, int row,
+                     int column, int tag, int last_to_bank, int urgent, const uint32_t *data,
+                     const uint32_t *mask, int64_t cycle) {
+  int errors = lmf_advance(cycle);
+  struct subch_state *subch = &lmf_state.subch[subch_index & 1];
+  struct cmd_record *cmd = &subch->cmd;
+  subch_index &= 1;
+  lmf_state.count.cmds++;
+
+  if (subch->closed)
+    errors += lmf_fail(cycle, lmf_where_subch(subch_index),
+                       "command before the back end reported idle after reset");
+  if (cmd->valid)
+    errors += lmf_fail(cycle, lmf_where_subch(subch_index), "second command in one cycle");
+  cmd->valid = 1;
+  cmd->cycle = (uint64_t)cycle;
+  cmd->write = !!write;
+  cmd->rank = rank;
+  cmd->bank_group = bank_group;
+  cmd->bank = bank;
+  cmd->row = row;
+  cmd->column = column;
+  cmd->tag = tag & (LMF_ROB_TAGS - 1);
+  cmd->last_to_bank = !!last_to_bank;
+  cmd->urgent = !!urgent;
+  lmf_unpack_bytes(data, cmd->data);
+  cmd->mask = lmf_unpack_mask(mask);
+  if (subch->pick.valid) errors += lmf_pick_vs_cmd(subch_index, &subch->pick, cmd);
+  return errors;
+}
+
+int lmf_model_be_ret(int subch_index, int tag, const uint32_t *data, int error, int64_t cycle) {
+  int errors = lmf_advance(cycle);
+  struct subch_state *subch = &lmf_state.subch[subch_index & 1];
+  const char *where = lmf_where_subch(subch_index);
+  struct req *owner;
+  uint8_t bytes[LMF_LINE_BYTES];
+  subch_index &= 1;
+  tag &= LMF_ROB_TAGS - 1;
+  lmf_state.count.returns++;
+
+  // Drop returns the block ignores after a reset
+  if (subch->closed) {
+    lmf_state.count.stale_returns++;
+    return errors;
+  }
+  owner = subch->tag_owner[tag];
+  if (subch->stale_tag[tag] && (!owner || !owner->dispatched)) {
+    subch->stale_tag[tag] = 0;
+    subch->stale_count--;
+    lmf_state.count.stale_returns++;
+    return errors;
+  }
+  if (!owner || owner->forwarded || !owner->dispatched || owner->returned)
+    return errors +
+           lmf_fail(cycle, where, "return with tag %d, which has no read at the back end", tag);
+
+  lmf_trace(cycle, owner->line_addr, "return tag %d error %d", tag, !!error);
+  owner->returned = 1;
+  owner->return_cycle = (uint64_t)cycle;
+  owner->return_error = !!error;
+  if (!error) {
+    errors += lmf_compute_expect(owner, (uint64_t)cycle, where);
+    lmf_unpack_bytes(data, bytes);
+    for (int k = 0; k < LMF_LINE_BYTES; k++) {
+      if (bytes[k] != owner->expect[k]) {
+        errors +=
+            lmf_fail(cycle, where,
+                     "back-end return tag %d line 0x%llx byte %d: expected 0x%02x, "
+                     "seen 0x%02x",
+                     tag, (unsigned long long)owner->line_addr, k, owner->expect[k], bytes[k]);
+        break;
+      }
+    }
+  }
+  if (owner->finished) lmf_line_retire(owner->line);
+  return errors;
+}
+
+void lmf_model_be_evt(int subch_index, int rank, int bank_group, int bank, int row_open, int row,
+                      int busy, int64_t cycle) {
+  struct subch_state *subch = &lmf_state.subch[subch_index & 1];
+  struct bank_state *state;
+  struct bank_event *event;
+  lmf_advance(cycle);
+  state = &subch->bank[((rank & 1) << 5) | ((bank_group & 7) << 2) | (bank & 3)];
+  event = &state->history[state->events % LMF_BANK_HISTORY];
+  event->cycle = (uint64_t)cycle;
+  event->open = !!row_open;
+  event->row = (uint32_t)row & 0x3ffff;
+  event->busy = busy;
+  state->events++;
+}
+
+void lmf_model_refresh(int subch_index, int rank, int busy, int64_t cycle) {
+  struct subch_state *subch = &lmf_state.subch[subch_index & 1];
+  lmf_advance(cycle);
+  rank &= 1;
+  if (busy && !subch->refresh_high[rank]) subch->refresh_rise[rank] = (uint64_t)cycle;
+  if (!busy && subch->refresh_high[rank]) subch->refresh_fall[rank] = (uint64_t)cycle;
+  if (busy) subch->refresh_ever[rank] = 1;
+  subch->refresh_high[rank] = !!busy;
+}
+
+void lmf_model_be_idle(int subch_index, int idle, int64_t cycle) {
+  struct subch_state *subch = &lmf_state.subch[subch_index & 1];
+  lmf_advance(cycle);
+  lmf_state.idle_reported = 1;
+  subch->idle_level = !!idle;
+  if (idle && subch->closed) {
+    subch->closed = 0;
+    memset(subch->stale_tag, 0, sizeof(subch->stale_tag));
+    subch->stale_count = 0;
+  }
+}

@@ -1,0 +1,259 @@
+// Reference model state shared by its source files
+
+#ifndef LMF_MODEL_STATE_H
+#define LMF_MODEL_STATE_H
+
+#include <stdint.h>
+
+#include "lmf_model.h"
+
+#define LMF_PRINT_LIMIT 50
+#define LMF_PIPE_WINDOW 8
+#define LMF_BANK_MARGIN 4
+#define LMF_R_BUFFER_SLACK 8
+#define LMF_BANK_HISTORY 4
+
+struct line;
+struct burst;
+
+struct req {
+  struct burst *burst;
+  int run;
+  int source;
+  int write;
+  int subch;
+  int id;
+  int cls;
+  int nonmod;
+  int coh_op;
+  uint64_t line_addr;
+  struct lmf_dram dram;
+  uint64_t key;
+  int bank;
+  struct req *pend_next;
+
+  int admitted;
+  uint64_t admit_cycle;
+  uint64_t seq;
+  int entry;
+  int merged;
+  int forwarded;
+  struct req *target;
+  struct req *merges;
+  struct req *merge_next;
+  int rob_tag;
+  int pins;
+  uint64_t unpin_cycle;
+
+  struct line *line;
+  struct req *line_prev;
+  struct req *line_next;
+
+  uint8_t data[LMF_LINE_BYTES];
+  uint64_t mask;
+  int beats_expected;
+  int beats_seen;
+  uint64_t complete_cycle;
+
+  int picked;
+  uint64_t pick_cycle;
+  int dispatched;
+  int target_sent;
+  int returned;
+  uint64_t return_cycle;
+  int return_error;
+  int have_expect;
+  uint8_t expect[LMF_LINE_BYTES];
+  int beats_answered;
+  uint64_t first_answer_cycle;
+  int finished;
+  int bypasses;
+  uint64_t urgent_cycle;
+  int check_pending;
+  int released;
+};
+
+struct burst {
+  int port;
+  int write;
+  int id;
+  uint64_t addr;
+  int len;
+  int size;
+  int type;
+  int cache;
+  uint64_t cycle;
+  int error;
+  int beats;
+  int runs;
+  uint64_t *lanes;
+  int *beat_run;
+  struct req *reqs;
+  int beats_done;
+  int answered;
+  int live;
+  int wlast_errors;
+  struct burst *queue_next;
+  struct burst *all_prev;
+  struct burst *all_next;
+};
+
+struct coh {
+  struct req req;
+  int tag;
+  uint64_t cycle;
+  struct coh *all_prev;
+  struct coh *all_next;
+};
+
+struct line {
+  uint64_t key;
+  uint8_t base[LMF_LINE_BYTES];
+  uint64_t base_written;
+  struct req *head;
+  struct req *tail;
+  struct line *hash_next;
+};
+
+struct fifo {
+  struct req *head;
+  struct req *tail;
+};
+
+struct bank_event {
+  uint64_t cycle;
+  int open;
+  uint32_t row;
+  int busy;
+};
+
+struct bank_state {
+  struct bank_event history[LMF_BANK_HISTORY];
+  int events;
+  int picked_ever;
+  uint64_t last_pick;
+};
+
+struct cmd_record {
+  int valid;
+  uint64_t cycle;
+  int write;
+  int rank;
+  int bank_group;
+  int bank;
+  int row;
+  int column;
+  int tag;
+  int last_to_bank;
+  int urgent;
+  uint8_t data[LMF_LINE_BYTES];
+  uint64_t mask;
+};
+
+struct pick_record {
+  int valid;
+  uint64_t cycle;
+  struct req *req;
+  int tier;
+};
+
+struct admit_check {
+  struct req *req;
+  uint64_t cycle;
+};
+
+struct subch_state {
+  struct req *entry[LMF_ENTRIES];
+  int occupancy[LMF_CLASSES];
+  int bank_axi[LMF_BANKS];
+  uint64_t seq;
+  uint64_t last_admit_cycle;
+  int admitted_ever;
+  struct req *tag_owner[LMF_ROB_TAGS];
+  uint8_t stale_tag[LMF_ROB_TAGS];
+  int stale_count;
+  int closed;
+  int idle_level;
+  struct bank_state bank[LMF_BANKS];
+  int refresh_high[LMF_RANKS];
+  uint64_t refresh_rise[LMF_RANKS];
+  uint64_t refresh_fall[LMF_RANKS];
+  int refresh_ever[LMF_RANKS];
+  struct pick_record pick;
+  struct cmd_record cmd;
+  struct admit_check checks[4];
+  int check_count;
+  struct fifo pend_coh;
+};
+
+struct port_state {
+  struct burst *read_head[LMF_IDS];
+  struct burst *read_tail[LMF_IDS];
+  struct burst *write_head;
+  struct burst *write_tail;
+  struct burst *w_cursor;
+  struct fifo pend_read[LMF_SUBCH];
+  struct fifo pend_write[LMF_SUBCH];
+  struct burst *run_burst;
+  int run_index;
+  int run_beats_left;
+};
+
+struct counts {
+  uint64_t ar, aw, w, r, b, admits, merges, forwards, picks, cmds, returns, coh_reqs, coh_rsps;
+  uint64_t stale_returns, resets;
+};
+
+struct lmf_model_state {
+  int build_min;
+  int seed;
+  int quiet;
+  int errors;
+  uint64_t now;
+  struct lmf_map map;
+  int reserve[LMF_CLASSES];
+  int alpha_exp[LMF_CLASSES];
+  int rob_limit[LMF_PORTS];
+  int rt_level[LMF_PORTS];
+  int bank_gap;
+  int starve_threshold;
+  int bank_queue_max;
+  int idle_reported;
+  int tracing;
+  uint64_t trace_line;
+  struct subch_state subch[LMF_SUBCH];
+  struct port_state port[LMF_PORTS];
+  struct burst *bursts;
+  struct coh *cohs;
+  struct coh *coh_by_tag[256];
+  struct line **lines;
+  uint64_t line_buckets;
+  uint64_t line_count;
+  struct counts count;
+};
+
+extern struct lmf_model_state lmf_state;
+extern const char *const lmf_class_name[LMF_CLASSES];
+extern const char *const lmf_tier_name[4];
+
+// Reporting
+int lmf_fail(uint64_t cycle, const char *where, const char *format, ...);
+const char *lmf_where_port(int port);
+const char *lmf_where_subch(int subch);
+void lmf_trace(uint64_t cycle, uint64_t line, const char *format, ...);
+void lmf_unpack_bytes(const uint32_t *words, uint8_t bytes[LMF_LINE_BYTES]);
+uint64_t lmf_unpack_mask(const uint32_t *words);
+
+// Memory image and request groups
+int lmf_write_complete(const struct req *req);
+int lmf_group_complete_by(const struct req *req, uint64_t cycle);
+uint64_t lmf_group_mask(const struct req *target);
+int lmf_backend_bound(const struct req *req);
+int lmf_compute_expect(struct req *req, uint64_t cycle, const char *where);
+void lmf_line_retire(struct line *line);
+
+// Cycle bookkeeping
+int lmf_advance(int64_t cycle);
+int lmf_pick_vs_cmd(int subch_index, struct pick_record *pick, struct cmd_record *cmd);
+
+#endif
