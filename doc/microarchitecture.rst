@@ -16,7 +16,8 @@ Unit               Instances   Owns
 lmf_top            1           Ports, reset synchronizer, back-end opening, IDLE
 lmf_axi_port       3           Burst tables, splitters, line queues, W steering,
                                B posting, R buffer and beat formatting
-lmf_addr_map       4           Line address to subchannel and DRAM coordinates
+lmf_addr_map       7           Line address to subchannel and DRAM coordinates
+                               (one per AXI port side and one in the coherent port)
 lmf_subch          2           Wrapper of the five units below
 lmf_admit          2           Source arbitration, class limits, pool free list,
                                ROB-line free list, per-port ROB limits, bank cap
@@ -29,6 +30,11 @@ lmf_sched          2           Entry payload, age matrix, qualify, tier and sele
                                back-end and forward credits, dispatch register
 lmf_rob            1           Read order rings, ROB banks, forward buffers,
                                release to the ports and the coherent port
+lmf_coh_port       1           Coherent credits, quiesce handshake, queues toward
+                               admission, write data at admission, responses
+                               (default build only)
+lmf_qos            1           Token buckets, share accounts, latency timers
+                               (default build only)
 lmf_csr            1           Registers, quiesce, error status, interrupt
 lmf_ram_1r1w       many        RAM wrapper over the register-file macros
 lmf_rst_sync       1           Reset deassertion synchronizer
@@ -119,7 +125,8 @@ ROB
   set and are present at once. The ROB sends whole lines to a port's R buffer,
   one credit per R-buffer line, and the port returns a credit when the line's
   last beat leaves on R. A freed ROB line is returned to its subchannel's
-  admission unit, at most two per bank per cycle.
+  admission unit, at most two per bank per cycle. A port at its ROB limit can be
+  admitted in the cycle one of its lines is freed.
 
 Opening after reset
   ``lmf_top`` keeps every port closed, ignores back-end returns and credit
