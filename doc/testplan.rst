@@ -331,11 +331,9 @@ The register page leaves open which address an AXI port reports with an
 error. ``csr_errors`` accepts the burst address or the line address for a
 FIXED read, and the burst address or zero for a WLAST error.
 
-The following checks cannot run on the current bench and fail their test
-until it can drive them: ``irq`` (the tests cannot see it), the coherent
-credit and capacity errors (no coherent requests), and IDLE in the default
-build, which needs a home node that returns its unused credits while
-``coh_quiesce_req`` is high.
+``csr_errors`` checks ``irq`` after every error, enable change and clear, and
+drives the coherent credit and capacity errors through the home-node model in
+the default build.
 
 Coherent port
 -------------
@@ -398,8 +396,8 @@ coh_starve     All three ports keep eight single-line       Worst wait from admi
                bank in each subchannel; the home node       of warm-up, printed with the mean; fails
                keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
                to other rows of that bank; refresh on       coherent picks per subchannel
-coh_pool_full  Reserves set to 16 coherent and 48           OCC shows 48 best-effort entries before
-               best-effort; back-end credits held for       and 16 coherent after; each coherent admit
+coh_pool_full  Reserves set to 16 coherent, 1 real-time    OCC shows 47 best-effort entries before
+               and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
                1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
                IDs fill the pool; then 16 mixed coherent    all answered once the credits return
                requests to that subchannel; four rounds

@@ -36,6 +36,10 @@ class lmf_env;
   longint unsigned rob_admits[NumAxiPorts][NumSubch];
   longint unsigned rob_held_sum[NumAxiPorts][NumSubch];
   int progress_interval = 2000;
+
+  // W beats of accepted bursts not yet taken, per port since the last reset.
+  // It goes negative while the block takes W ahead of its AW.
+  longint w_owed[NumAxiPorts];
   int resets;
   bit in_reset;
 
@@ -61,6 +65,23 @@ class lmf_env;
 
   task start();
     foreach (master[port]) master[port].run();
+    fork
+      withdraw_w_at_reset();
+    join_none
+  endtask
+
+  // Abort the masters and withdraw a W beat of an accepted burst as soon as
+  // rst_n falls. Waiting for the next falling edge is too late after a short
+  // pulse, because rst_n is high again when the master drops the lost beat, so
+  // the block would see the beat offered and then swapped without WREADY.
+  task withdraw_w_at_reset();
+    forever begin
+      @(negedge sys.rst_n);
+      foreach (master[port]) begin
+        master[port].abort();
+        if (w_owed[port] > 0) master[port].vif.wvalid_drive = 1'b0;
+      end
+    end
   endtask
 
   // Load the reset values of the programmable fields into the model
@@ -107,6 +128,7 @@ class lmf_env;
     if (block_reset && !in_reset) begin
       resets++;
       foreach (master[port]) master[port].abort();
+      foreach (w_owed[port]) w_owed[port] = 0;
       if (!home.in_reset) home.enter_reset();
       lmf_model_reset(now);
       load_model_config();
@@ -115,7 +137,13 @@ class lmf_env;
     home.sample_requests(now);
 
     if (sys.rst_n) begin
-      foreach (master[port]) master[port].sample_requests(now);
+      foreach (master[port]) begin
+        master[port].sample_requests(now);
+        if (master[port].vif.awvalid && master[port].vif.awready) begin
+          w_owed[port] += master[port].vif.aw.len + 1;
+        end
+        if (master[port].vif.wvalid && master[port].vif.wready) w_owed[port]--;
+      end
       for (int subch = 0; subch < NumSubch; subch++) begin
         admit = events.admit_evt[subch];
         if (admit.valid === 1'b1) begin

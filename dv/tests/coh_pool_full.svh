@@ -2,7 +2,9 @@
 
 class coh_pool_full_test extends coh_test_base;
   localparam int AdmitLimit = 4;
-  localparam int BeEntries = PoolEntries - 16;
+  localparam int CohReserve = 16;
+  localparam int RtReserve = 1;
+  localparam int BeEntries = PoolEntries - CohReserve - RtReserve;
   int rounds = 4;
 
   function new();
@@ -10,12 +12,15 @@ class coh_pool_full_test extends coh_test_base;
     budget = 60000;
   endfunction
 
-  // Give every non-coherent entry to the best-effort class
+  // Reserve every entry outside the coherent reserve for best-effort reads,
+  // except the one entry that the real-time class must keep. With no shared
+  // part left the alphas do not limit the class.
   task program_reserves(lmf_env env);
     bit reached;
     quiesce_and_idle(env, csr, 2000, {name, " quiesce"}, reached);
     if (!reached) return;
-    csr.write(env, 12'h140, {8'd0, 8'(BeEntries), 8'd0, 8'd16});
+    csr.write(env, 12'h140, {8'd0, 8'(BeEntries), 8'(RtReserve), 8'(CohReserve)});
+    csr.write(env, 12'h144, 32'h00030100);
     csr.write(env, 12'h14C, 32'd48);
     csr.check_config(env, "after programming the reserves");
     csr.write(env, CsrCtrl, 32'h0);
@@ -56,9 +61,12 @@ class coh_pool_full_test extends coh_test_base;
       @(posedge env.sys.clk);
       waited++;
     end
+
+    // Give the class rule time to let one more read in if it were wrong
+    env.wait_cycles(50);
     csr.read(env, subch == 0 ? 12'h018 : 12'h01C, occupancy);
     $display("[%0d] %s: %0d entries live, OCC %08h", env.cycle(), where, live_in(subch), occupancy);
-    if (live_in(subch) != BeEntries || occupancy[22:16] != BeEntries || occupancy[6:0] != 0) begin
+    if (live_in(subch) != BeEntries || occupancy != {8'd0, 8'(BeEntries), 8'd0, 8'd0}) begin
       error($sformatf(
             "%s: pool not full of best-effort reads (%0d live, OCC %08h)",
             where,
@@ -85,7 +93,7 @@ class coh_pool_full_test extends coh_test_base;
             ));
     end
     csr.read(env, subch == 0 ? 12'h018 : 12'h01C, occupancy);
-    if (occupancy[6:0] != 16 || occupancy[22:16] != BeEntries) begin
+    if (occupancy != {8'd0, 8'(BeEntries), 8'd0, 8'(CohReserve)}) begin
       error($sformatf(
             "%s: OCC %08h with 16 coherent requests admitted into the full pool", where, occupancy
             ));

@@ -1,7 +1,7 @@
 // Reset in mid-traffic with register and port accesses at the opening
 
 class csr_reset_test extends wr_test_base;
-  int rounds   = 3;
+  int rounds   = 4;
   bit feeding;
 
   function new();
@@ -41,14 +41,28 @@ class csr_reset_test extends wr_test_base;
     csr.check_all(env, "after programming");
   endtask
 
+  // Hold rst_n low across exactly one rising edge and between two falling
+  // edges, so that no sample at a falling edge sees it low
+  task short_reset(lmf_env env);
+    @(negedge env.sys.clk);
+    #1;
+    env.sys.rst_n = 1'b0;
+    @(posedge env.sys.clk);
+    #1;
+    env.sys.rst_n = 1'b1;
+    @(posedge env.sys.clk);
+  endtask
+
   // A register read and write and AXI bursts are all waiting as the block
   // opens, and each completes against the reset state
   task one_round(lmf_env env, int round);
-    int length = $urandom_range(10, 1);
+    int length = (round == 1) ? 1 : $urandom_range(10, 1);
+    bit hidden = round == 1;
     bit [31:0] data;
     bit slverr;
     bit [31:0] unused;
     bit write_slverr;
+    longint unsigned reset_start;
 
     program_registers(env);
     feeding = 1;
@@ -58,11 +72,13 @@ class csr_reset_test extends wr_test_base;
     env.wait_cycles($urandom_range(800, 200));
     feeding = 0;
     $display(
-        "[%0d] %s: round %0d, reset for %0d cycles with %0d bursts outstanding", env.cycle(), name,
-        round, length,
+        "[%0d] %s: round %0d, reset for %0d cycles%s with %0d bursts outstanding", env.cycle(),
+        name, round, length, hidden ? " between falling edges" : "",
         env.master[0].outstanding() + env.master[1].outstanding() + env.master[2].outstanding());
+    reset_start = env.cycle();
     fork
-      env.reset_block(length);
+      if (hidden) short_reset(env);
+      else env.reset_block(length);
     join_none
     foreach (env.master[port]) begin
       axi_burst r = gen.single_line(gen.random_line());
@@ -77,6 +93,9 @@ class csr_reset_test extends wr_test_base;
     apb_transfer(env, 1'b0, 12'h150, '0, '0, 3'b000, data, slverr, 4000);
     $display("[%0d] %s: first APB read after reset done, ports opened at %0d", env.cycle(), name,
              monitor.open_cycle);
+    if (monitor.open_cycle <= reset_start) begin
+      error($sformatf("%s: the monitor saw no opening after the reset at %0d", name, reset_start));
+    end
     if (slverr || data != csr.value[12'h150]) begin
       error($sformatf(
             "%s: ADM_WEIGHT read %08h PSLVERR %0d at the opening, expected %08h",

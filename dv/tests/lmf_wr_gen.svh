@@ -218,6 +218,11 @@ class wr_monitor;
   bit w_open[NumAxiPorts];
   longint unsigned open_cycle;
 
+  // W offered and not taken at the last falling edge, which the block samples
+  // at the next rising edge
+  bit w_stalled[NumAxiPorts];
+  axi_w_t w_held[NumAxiPorts];
+
   // Probe reads: one line each, captured with their response
   int probe_admit;
   line_data_t probe_data[NumAxiPorts][int][$];
@@ -228,18 +233,29 @@ class wr_monitor;
     foreach (live[subch, entry]) live[subch][entry] = -1;
   endfunction
 
+  // A reset shorter than a cycle can fall and rise between two falling edges,
+  // so catch its falling edge here as well. Every admission and open port seen
+  // before it belongs to the old state.
   task run();
+    bit reset_caught = 0;
     fork
       forever begin
+        @(negedge env.sys.rst_n);
+        reset_caught = 1;
+      end
+      forever begin
         @(negedge env.sys.clk);
-        if (env.sys.rst_n) sample ();
-        else clear();
+        if (!env.sys.rst_n || reset_caught) clear();
+        else sample ();
+        reset_caught = 0;
+        if (env.sys.rst_n) note_w();
       end
     join_none
   endtask
 
   function void clear();
     open_cycle = 0;
+    foreach (w_stalled[port]) w_stalled[port] = 0;
     foreach (live[subch, entry]) live[subch][entry] = -1;
     for (int port = 0; port < NumAxiPorts; port++) begin
       ar_cycles[port].delete();
@@ -289,6 +305,7 @@ class wr_monitor;
     for (int port = 0; port < NumAxiPorts; port++) begin
       virtual lmf_axi_if vif = env.master[port].vif;
       if (open_cycle == 0 && (vif.awready || vif.arready)) open_cycle = now;
+      check_w_held(port);
       if (vif.arvalid && vif.arready) begin
         ar_cycles[port][int'(vif.ar.id)].push_back(now);
         handshakes_ar++;
@@ -323,6 +340,30 @@ class wr_monitor;
           if (wait_cycles > worst_write[port]) worst_write[port] = wait_cycles;
         end
       end
+    end
+  endfunction
+
+  // A master must hold WVALID and the beat until WREADY takes it
+  function void check_w_held(int port);
+    virtual lmf_axi_if vif = env.master[port].vif;
+    if (!w_stalled[port]) return;
+    if (vif.wvalid !== 1'b1 || vif.w !== w_held[port]) begin
+      error($sformatf(
+            "port %0d: bench changed a stalled W beat (WVALID %b, data %0s, strobes %0s, WLAST %b to %b)",
+            port,
+            vif.wvalid,
+            vif.w.data === w_held[port].data ? "kept" : "changed",
+            vif.w.strb === w_held[port].strb ? "kept" : "changed",
+            w_held[port].last,
+            vif.w.last
+            ));
+    end
+  endfunction
+
+  function void note_w();
+    foreach (env.master[port]) begin
+      w_stalled[port] = env.master[port].vif.wvalid === 1'b1 && env.master[port].vif.wready !== 1'b1;
+      w_held[port] = env.master[port].vif.w;
     end
   endfunction
 
