@@ -396,7 +396,7 @@ coh_starve     All three ports keep eight single-line       Worst wait from admi
                bank in each subchannel; the home node       of warm-up, printed with the mean; fails
                keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
                to other rows of that bank; refresh on       coherent picks per subchannel
-coh_pool_full  Reserves set to 16 coherent, 1 real-time      OCC shows 47 best-effort entries before
+coh_pool_full  Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
                and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
                1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
                IDs fill the pool; then 16 mixed coherent    all answered once the credits return
