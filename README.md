@@ -77,7 +77,7 @@ unless stated.
 | --- | --- | --- | --- |
 | Idle latency, AR to dispatch | at most 6 cycles | 6 cycles | `make test TEST=idle_latency` |
 | Idle latency, AW with data to dispatch | at most 6 cycles | 6 cycles | `make test TEST=wr_idle_latency` |
-| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.972 and 0.974 (seed 1), 0.978 and 0.980 (seed 2, min); missed on other seeds, see Known issues | `make test TEST=dispatch_rate SEED=n` |
+| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.981 and 0.971 (seed 1), 0.974 and 0.972 (seed 2, min); missed on other seeds, see Known issues | `make test TEST=dispatch_rate SEED=n` |
 | Coherent wait, admission to dispatch | at most 256 cycles | 579 cycles (missed, see Known issues) | `make test TEST=coh_starve SEED=11` |
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 74.9/25.1 over 20,000 lines | `make test TEST=bw_share` |
 | Row hits against greedy FR-FCFS | at least 90% | 97.4% (default), 98.9% (min) | `make test TEST=row_hits` |
@@ -92,8 +92,9 @@ and route, equivalence checking and gate-level simulation.
 Each failing test below stays in the suite and is marked `known` in
 `dv/tests/suite.txt`, so it does not fail CI.
 
-- Sustained dispatch misses 0.97 on some seeds: `dispatch_rate` seed 12
-  (default) gives 0.963 and 0.987, seed 13 (min) 0.961 and 0.988. Each port
+- Sustained dispatch misses 0.97 on some seeds: `dispatch_rate` seed 15 gives
+  0.984 and 0.962 (default) and 0.991 and 0.969 (min); seeds 11 and 14 miss on
+  the default build too (0.967, 0.964). Each port
   splits its lines in order, so both subchannels advance through one address
   stream, and the subchannel that gets fewer lines in the window falls short. In
   the default build each port's 16 ROB lines per half also bind with the test
