@@ -79,8 +79,8 @@ unless stated.
 | Idle latency, AW with data to dispatch | at most 6 cycles | 6 cycles | `make test TEST=wr_idle_latency` |
 | Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.981 and 0.971 (seed 1), 0.974 and 0.984 (seed 2, min); missed on other seeds, see Known issues | `make test TEST=dispatch_rate SEED=n` |
 | Coherent wait, admission to dispatch | at most 256 cycles | 579 cycles (missed, see Known issues) | `make test TEST=coh_starve SEED=11` |
-| Bandwidth shares, weights 3:1 | 75/25 within 3 points | 74.9/25.1 over 20,000 lines | `make test TEST=bw_share` |
-| Row hits against greedy FR-FCFS | at least 90% | 97.4% (default), 98.9% (min) | `make test TEST=row_hits` |
+| Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
+| Row hits against greedy FR-FCFS | at least 90% | 98.4% (default), 99.0% (min) | `make test TEST=row_hits` |
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.993 lines per cycle | `make unit` |
 | Clock, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+42 ps default, +35 ps min); the netlist before repair misses by 849 ps | `make synth` |
 
