@@ -286,6 +286,11 @@ so are its write line requests to one subchannel. Reads and writes of one port
 have no order against each other: a master that needs a read to see its own
 write waits for B first, as AXI requires. The same holds between ports.
 
+Write data reaches the write buffer after the write is admitted and after its
+W handshakes, with no bound on the delay, because the AXI ports and the
+coherent port share one write port per subchannel. The B response is the first
+port event that shows all of a burst's data in the write buffer.
+
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
@@ -389,8 +394,8 @@ Each subchannel picks at most one entry per cycle and sends a picked entry's
 command to the back end. Picks pass three stages: qualify, tier and select.
 
 An entry is eligible when its predecessor on the same line has been picked, its
-non-modifiable order predecessor (if any) has been picked, its data is complete
-(writes), it is not pinned by a forwarded read, its bank is ready, and the mode
+non-modifiable order predecessor (if any) has been picked, its data and the data
+of every write merged into it have been written into the write buffer (writes), it is not pinned by a forwarded read, its bank is ready, and the mode
 allows it. A bank is ready when the back end's last event for it has counted
 down its busy cycles, its rank is not refresh-busy, and the subchannel has not
 picked the bank in the last ``bank_gap`` cycles.

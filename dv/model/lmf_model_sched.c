@@ -70,6 +70,10 @@ static int surely_eligible(const struct subch_state *subch, const struct req *re
   for (const struct req *older = req->line_prev; older; older = older->line_prev)
     if (lmf_backend_bound(older) && (!older->picked || older->pick_cycle > from)) return 0;
   if (req->write) {
+    // Treat a merge target as never surely eligible. It stays merge-pending until the merged
+    // write's last beat is written into its line, which comes after the merge's admission and
+    // after its W handshake by a delay that no port shows before B.
+    if (req->merges) return 0;
     if (!lmf_group_complete_by(req, from)) return 0;
     if (req->pins > 0 || (req->unpin_cycle && req->unpin_cycle + LMF_BANK_MARGIN > from)) return 0;
   }
