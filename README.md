@@ -118,6 +118,10 @@ Each failing test below stays in the suite and is marked `known` in
   minimum batch, urgency from the wait limit or QoS timers, back-end and coherent
   credit counts, the coherent response order, or that a possible merge or forward
   took place.
+- The model's tier check skips a write that holds a merged write, because the
+  merged data reaches the write buffer with no bound the ports can show, and it
+  takes a coherent write's own data as complete on arrival although that data
+  also passes the shared write port.
 - The ordering model with non-modifiable requests runs for about ten minutes, so
   `make model` runs the hazard model without them.
 - Error capture: coherent and back-end return errors capture address 0, a WLAST
