@@ -40,6 +40,10 @@ class be_model;
   int close_percent = 0;
   int reset_policy = 0;  // 0 random, 1 finish, 2 drop
 
+  // Reads of one line, by DRAM key, return this many cycles after they start
+  longint unsigned slow_key = '1;
+  int slow_latency = 0;
+
   line_data_t memory[longint unsigned];
   longint unsigned bank_ready[NumBanks];
   row_t open_row[NumBanks];
@@ -270,6 +274,7 @@ class be_model;
       end
       tag_pending[cmd.tag] = 1;
       ret.due = start + longint'($urandom_range(latency_max, latency_min));
+      if (key == slow_key) ret.due = start + longint'(slow_latency);
       ret.order = read_commands;
       ret.tag = cmd.tag;
       ret.data = read_line(key);
