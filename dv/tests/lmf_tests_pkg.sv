@@ -13,6 +13,7 @@ package lmf_tests_pkg;
   `include "idle_latency.svh"
   `include "dispatch_rate.svh"
   `include "rob_limits.svh"
+  `include "rob_slow_line.svh"
   `include "random_start.svh"
   `include "lmf_wr_gen.svh"
   `include "wr_random.svh"
@@ -21,6 +22,7 @@ package lmf_tests_pkg;
   `include "wr_same_cycle.svh"
   `include "wr_partial_read.svh"
   `include "wr_narrow_wrap.svh"
+  `include "wr_narrow_strb.svh"
   `include "wr_data_stall.svh"
   `include "wr_drain_urgent.svh"
   `include "wr_mode_deadlock.svh"
@@ -37,6 +39,7 @@ package lmf_tests_pkg;
   `include "coh_smoke.svh"
   `include "coh_random.svh"
   `include "coh_starve.svh"
+  `include "coh_latency.svh"
   `include "coh_pool_full.svh"
   `include "coh_quiesce.svh"
   `include "coh_errors.svh"
@@ -103,6 +106,10 @@ package lmf_tests_pkg;
         rob_limits = new();
         return rob_limits;
       end
+      "rob_slow_line": begin
+        rob_slow_line_test test = new();
+        return test;
+      end
       "random_start": begin
         random_start = new();
         return random_start;
@@ -129,6 +136,10 @@ package lmf_tests_pkg;
       end
       "wr_narrow_wrap": begin
         wr_narrow_wrap_test test = new();
+        return test;
+      end
+      "wr_narrow_strb": begin
+        wr_narrow_strb_test test = new();
         return test;
       end
       "wr_data_stall": begin
@@ -189,6 +200,10 @@ package lmf_tests_pkg;
       end
       "coh_starve": begin
         coh_starve_test test = new();
+        return test;
+      end
+      "coh_latency": begin
+        coh_latency_test test = new();
         return test;
       end
       "coh_pool_full": begin
