@@ -97,7 +97,8 @@ Bank busy per command   4           dispatch_rate (4)
 Row-miss extra          8           dispatch_rate (4)
 Read latency            8 to 40     reset_mid_traffic (20 to 150),
                                     rob_limits (5 to 300),
-                                    dispatch_rate (10 to 40)
+                                    dispatch_rate (10 to 40),
+                                    rob_slow_line (5,000 for one line)
 Event delay             2
 Refresh period, length  off         refresh (400, 700 or 1400; 60 or 120)
 Return error rate       0           rd_errors (5%)
@@ -171,14 +172,19 @@ reset_mid_traffic   Four resets of 1 to 12 cycles with at least    Every read af
 idle_latency        24 single reads into an idle block             Cycles from AR handshake to the edge the
                                                                    back end samples the command; fails above 6
 dispatch_rate       Single-line reads on random lines, IDs 0       Picks per subchannel per cycle over 10,000
-                    to 255, all ports saturating                   cycles after 2,000 of warm-up; fails below
-                                                                   0.97
+                    to 255, all ports saturating; ten seeds per    cycles after 2,000 of warm-up; fails when
+                    build                                          either subchannel is below 0.97
 rob_limits          Port 2 fills one bank per subchannel to        Every read answered, and each older line
                     the bank cap with the banks slowed to 120      admitted only once its port holds its
                     cycles. Ports 0 and 1, one ID each, read       ROB limit in the other half (design
                     one line of the capped bank in the other       review finding 5)
                     subchannel, then 70 in their own; three
                     rounds
+rob_slow_line       Port 0 reads one line of ID A that the back    More than 64 bursts answered while A is
+                    end returns after 5,000 cycles, then 200       outstanding (more than the port's 64 ring
+                    single-line reads of other IDs on other        slots), and A answered ahead of the later
+                    banks with two later reads of ID A among       reads of ID A
+                    them
 random_start        Random register contents at start, then        Every control output known from the first
                     random reads and a second reset                reset on, and traffic answered
 ==================  =============================================  ===========================================
@@ -254,6 +260,11 @@ wr_partial_read    A partial write with data at once, with     Read-back from th
 wr_narrow_wrap     Narrow WRAP writes over every SIZE below    Each line of the wrap container read back
                    64 bytes with LEN x SIZE above 64 bytes,    exactly (design review finding 7)
                    every aligned start, random strobes
+wr_narrow_strb     120 narrow INCR and WRAP writes, SIZE 1 to  Write commands checked by the model, and
+                   32 bytes, each beat with strobes on all or  every line read back exactly. Only bytes
+                   part of its lanes and some outside them     inside a beat's lanes (by address and
+                                                               SIZE) are written. Bytes wrong under a
+                                                               stray strobe are counted and printed
 wr_drain_urgent    A read of a closed row passed by 40 row     The read is picked; a round counts when it
                    hits to its bank, with 40 writes to other   came from the urgent tier after write-mode
                    banks sent from 60 cycles before to 40      picks; at least one round must count
@@ -396,6 +407,13 @@ coh_starve     All three ports keep eight single-line       Worst wait from admi
                bank in each subchannel; the home node       of warm-up, printed with the mean; fails
                keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
                to other rows of that bank; refresh on       coherent picks per subchannel
+coh_latency    The AXI load of ``coh_starve``; the home     Wait of every coherent request from its
+               node keeps 16 reads outstanding per          admit event to its pick event, warm-up and
+               subchannel, one in four to other rows of     drain included; fails above 256 cycles or
+               the saturated bank and the rest on the       with fewer than 100 coherent picks per
+               other banks; refresh on; 20,000 cycles       subchannel. The worst wait on the
+                                                            saturated bank and on the others is
+                                                            printed with the count above 256
 coh_pool_full  Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
                and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
                1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
@@ -423,14 +441,14 @@ coh_reset      Four resets of 1 to 12 cycles, 60 to 400     No old response deli
                the reopening
 =============  ===========================================  ==========================================
 
-``coh_starve`` sets a refresh period of 1,400 cycles and a blackout of 120
-cycles, which is DDR5 refresh (3.9 us, about 300 ns) at 360 MHz rounded up.
-The other back-end timings are the defaults. The 4-cycle admission bound of
-``coh_pool_full`` follows from the coherent queue being registered on arrival,
-admitted first in the next cycle and reported one cycle later, with one cycle
-of margin. The 64-cycle IDLE bound of ``coh_quiesce`` allows for 32 credits
-returned at one per cycle per subchannel with gaps, the APB polling and the
-pipeline.
+``coh_starve`` and ``coh_latency`` set a refresh period of 1,400 cycles and a
+blackout of 120 cycles, which is DDR5 refresh (3.9 us, about 300 ns) at 360 MHz
+rounded up. The other back-end timings are the defaults. The 4-cycle admission
+bound of ``coh_pool_full`` follows from the coherent queue being registered on
+arrival, admitted first in the next cycle and reported one cycle later, with
+one cycle of margin. The 64-cycle IDLE bound of ``coh_quiesce`` allows for 32
+credits returned at one per cycle per subchannel with gaps, the APB polling and
+the pipeline.
 
 Each coherent test also prints the credit account of each subchannel and the
 worst arrival-to-admission, admission-to-dispatch and arrival-to-response
