@@ -32,6 +32,7 @@ package lmf_tests_pkg;
   `include "csr_regs.svh"
   `include "csr_refuse.svh"
   `include "csr_errors.svh"
+  `include "err_capture.svh"
   `include "csr_reset.svh"
   `include "quiesce_remap.svh"
   `include "quiesce_wdata.svh"
@@ -40,6 +41,7 @@ package lmf_tests_pkg;
   `include "coh_random.svh"
   `include "coh_starve.svh"
   `include "coh_latency.svh"
+  `include "coh_ack_bound.svh"
   `include "coh_pool_full.svh"
   `include "coh_quiesce.svh"
   `include "coh_errors.svh"
@@ -178,6 +180,10 @@ package lmf_tests_pkg;
         csr_errors_test test = new();
         return test;
       end
+      "err_capture": begin
+        err_capture_test test = new();
+        return test;
+      end
       "csr_reset": begin
         csr_reset_test test = new();
         return test;
@@ -204,6 +210,10 @@ package lmf_tests_pkg;
       end
       "coh_latency": begin
         coh_latency_test test = new();
+        return test;
+      end
+      "coh_ack_bound": begin
+        coh_ack_bound_test test = new();
         return test;
       end
       "coh_pool_full": begin
