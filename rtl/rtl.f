@@ -1,6 +1,8 @@
 rtl/lmf_pkg.sv
 rtl/lmf_rst_sync.sv
 rtl/lmf_fifo.sv
+rtl/lmf_free_list.sv
+rtl/lmf_credit_count.sv
 rtl/lmf_ram_1r1w.sv
 rtl/lmf_addr_map.sv
 rtl/lmf_axi_split.sv
