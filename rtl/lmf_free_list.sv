@@ -23,6 +23,8 @@ module lmf_free_list #(
     output logic [Entries-1:0] free_map
 );
 
+  logic [Entries-1:0] freed;
+
   // Find the lowest free item
   always_comb begin
     alloc_item = '0;
@@ -33,20 +35,25 @@ module lmf_free_list #(
 
   assign available = |free_map;
 
+  // Decode the frees
+  always_comb begin
+    freed = '0;
+    for (int item = 0; item < Entries; item++) begin
+      for (int slot = 0; slot < Frees; slot++) begin
+        if (free_valid[slot] && free_item[slot] == ItemWidth'(item)) freed[item] = 1'b1;
+      end
+    end
+  end
+
   // Update the map, allocation first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_map <= '1;
     end else begin
       for (int item = 0; item < Entries; item++) begin
-        logic freed;
-        freed = 1'b0;
-        for (int slot = 0; slot < Frees; slot++) begin
-          freed = freed || (free_valid[slot] && free_item[slot] == ItemWidth'(item));
-        end
         if (alloc_valid && alloc_item == ItemWidth'(item)) begin
           free_map[item] <= 1'b0;
-        end else if (freed) begin
+        end else if (freed[item]) begin
           free_map[item] <= 1'b1;
         end
       end
