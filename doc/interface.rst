@@ -465,9 +465,24 @@ dropped and sets a protocol error bit.
 A write carries its data (WriteFull, all 64 bytes) or data and byte mask
 (WritePartial) and is acknowledged with WriteAck once admitted. A read is
 answered with ReadData and the line. Responses are sent in any order, by tag,
-one per cycle, read data ahead of acknowledgements. A request beyond the
-capacity is answered at once (ReadData with zero data and the error flag, or
-WriteAck with the error flag) without memory access.
+one per cycle. A request beyond the capacity is answered at once (ReadData with
+zero data and the error flag, or WriteAck with the error flag) without memory
+access.
+
+Read data goes ahead of the other responses, and error answers to reads go
+ahead of acknowledgements. The WriteAcks of the two subchannels and the
+WriteAcks with the error flag take turns, each group in its own arrival order.
+To bound the wait of a WriteAck, one that has waited 8 cycles goes ahead of
+read data: the block holds back the ReadData stream for one cycle and sends the
+WriteAck. A WriteAck is owed from the cycle of its write's admit event (or, for
+a write beyond capacity, from the cycle after the request arrives) until it
+is sent. The bound is:
+
+- In any cycle t in which a WriteAck is owed, one of the cycles t + 1 to
+  t + 11 carries a WriteAck on ``coh_rsp``.
+
+This holds however much read data is waiting, so a stream of ReadData on every
+cycle slows acknowledgements to one in 11 cycles at worst and never stops them.
 
 A credit returns to the home node when the last resource of its request is
 freed: for a write once it has been dispatched (or merged) and its WriteAck has

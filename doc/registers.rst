@@ -47,7 +47,7 @@ default build first and the min build second.
 Offset       Name                Access  Reset                  Contents
 ===========  ==================  ======  =====================  ===============================
 0x000        ID                  RO      0x4C4D4645             Fixed identification value
-0x004        VERSION             RO      0x00010000             Register map version
+0x004        VERSION             RO      0x00010001             Register map version
 0x008        BUILD               RO      0x7 / 0x0              Options present in this build
 0x010        CTRL                RW      0x0                    QUIESCE
 0x014        STATUS              RO      inputs                 IDLE, mode per subchannel
@@ -55,9 +55,10 @@ Offset       Name                Access  Reset                  Contents
 0x01C        OCC1                RO      inputs                 Class occupancy, subchannel 1
 0x020        ERR_STATUS          W1C     0x0                    Sticky error bits
 0x024        IRQ_ENABLE          RW      0x0                    Interrupt enable per error bit
-0x028        ERR_INFO            RO      0x0                    Source and kind of first error
-0x02C        ERR_ADDR_LO         RO      0x0                    First error address, bits 31:0
-0x030        ERR_ADDR_HI         RO      0x0                    First error address, bits 39:32
+0x028        ERR_INFO            RO      0x0                    Source, kind and overflow of the
+                                                                captured error
+0x02C        ERR_ADDR_LO         RO      0x0                    Captured error address, bits 31:0
+0x030        ERR_ADDR_HI         RO      0x0                    Captured error address, bits 39:32
 0x100        MAP_SEL             P       0x0B0A0C00             Subchannel, rank and bank bits
 0x104        MAP_BG_SEL          P       0x12090807             Bank-group bits and row width
 0x108        MAP_COL0            P       0x04030201             Column bits 0 to 3
@@ -89,7 +90,7 @@ Identification and control
 --------------------------
 
 ID always reads 0x4C4D4645. VERSION holds the major number of the register map
-in bits 31:16 (1) and the minor number in bits 15:0 (0).
+in bits 31:16 (1) and the minor number in bits 15:0 (1).
 
 =========  =====  =========  =======================================================
 Register   Bits   Field      Meaning
@@ -318,27 +319,46 @@ The ``irq`` output is a level. It is high while any ERR_STATUS bit is set
 together with its IRQ_ENABLE bit, from the clock edge that sets the status bit
 until the edge that clears it or its enable.
 
-ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI describe the first error that sets a bit
-while ERR_STATUS is all zero, counting bits cleared in the same cycle as clear.
-Later errors do not change them until you have cleared every ERR_STATUS bit.
-When several errors arrive in the same cycle, the one captured is the first in
-this order: AXI port 0, 1 and 2, the back-end return, the coherent credit
-error, the coherent capacity error, and the APB access.
+ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI hold one captured error. The first error
+that sets a bit while ERR_STATUS is all zero is captured, counting bits cleared
+in the same cycle as clear. The capture is then held until you have cleared
+every ERR_STATUS bit. When several errors arrive in the same cycle, the one
+captured is the first in this order: AXI port 0, 1 and 2, the back-end return
+of subchannel 0 and 1, the coherent credit error, the coherent capacity error,
+and the APB access.
 
-===========  =====  ======  =============================================
-Register     Bits   Field   Meaning
-===========  =====  ======  =============================================
-ERR_INFO     2:0    SOURCE  Where the error came from (table below)
-ERR_INFO     10:8   KIND    ERR_STATUS bit number of the error
-ERR_ADDR_LO  31:0   ADDR    Address bits 31:0
-ERR_ADDR_HI  7:0    ADDR    Address bits 39:32
-===========  =====  ======  =============================================
+ERR_INFO.OVERFLOW shows that at least one error was not captured. It is set
+with the capture when further errors arrive in the capture cycle, and it is set
+by every error that arrives while a capture is held, including a second error
+of the kind that is held. OVERFLOW keeps its value until the next capture,
+which loads it anew.
 
-======  =============  ==================================================
-SOURCE  Origin         Captured address
-======  =============  ==================================================
-0 to 2  AXI port n     The address that the port reports with the error
-3       Coherent port  Zero
-4       Back end       Zero
-5       APB            PADDR of the refused or unmapped transfer
-======  =============  ==================================================
+===========  =====  ========  ===================================================
+Register     Bits   Field     Meaning
+===========  =====  ========  ===================================================
+ERR_INFO     2:0    SOURCE    Where the error came from (table below)
+ERR_INFO     10:8   KIND      ERR_STATUS bit number of the error
+ERR_INFO     16     OVERFLOW  At least one error was lost while this one was held
+ERR_ADDR_LO  31:0   ADDR      Address bits 31:0
+ERR_ADDR_HI  7:0    ADDR      Address bits 39:32
+===========  =====  ========  ===================================================
+
+Every error kind captures the address of the request that caused it. A line
+address is given as a byte address with bits 5:0 zero.
+
+======  =============  ==========  ==============================================
+SOURCE  Origin         Kind        Captured address
+======  =============  ==========  ==============================================
+0 to 2  AXI port n     BURST       AxADDR of the burst
+0 to 2  AXI port n     DECODE      Address of the first beat of the first line
+                                   request of the burst that is beyond capacity
+0 to 2  AXI port n     WLAST       Address of the first beat of the line request
+                                   that holds the beat with the wrong WLAST
+3       Coherent port  COH_CREDIT  Line address of the request, or zero for a
+                                   credit returned without one held
+3       Coherent port  COH_DECODE  Line address of the request
+4       Back end       RETURN      Line address of the read that returned the
+                                   error
+5       APB            REFUSED,    PADDR of the transfer
+                       UNMAPPED
+======  =============  ==========  ==============================================

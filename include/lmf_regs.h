@@ -8,7 +8,7 @@
 #define LMF_ID_VALUE                     0x4C4D4645u
 
 #define LMF_VERSION_OFFSET               0x004u
-#define LMF_VERSION_VALUE                0x00010000u
+#define LMF_VERSION_VALUE                0x00010001u
 #define LMF_VERSION_MINOR_SHIFT          0u
 #define LMF_VERSION_MINOR_MASK           0x0000FFFFu
 #define LMF_VERSION_MAJOR_SHIFT          16u
@@ -70,6 +70,8 @@
 #define LMF_ERR_INFO_SOURCE_MASK         0x00000007u
 #define LMF_ERR_INFO_KIND_SHIFT          8u
 #define LMF_ERR_INFO_KIND_MASK           0x00000700u
+#define LMF_ERR_INFO_OVERFLOW_SHIFT      16u
+#define LMF_ERR_INFO_OVERFLOW_MASK       0x00010000u
 
 #define LMF_ERR_SOURCE_AXI0              0u
 #define LMF_ERR_SOURCE_AXI1              1u
