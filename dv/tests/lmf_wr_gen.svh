@@ -233,6 +233,14 @@ class wr_monitor;
     foreach (live[subch, entry]) live[subch][entry] = -1;
   endfunction
 
+  // Pop probe reads only from inside the class. Verilator reaches an
+  // associative array through a class handle with a const accessor, so a
+  // pop_front through the handle does not compile.
+  function void take_probe(int port, int id, output line_data_t data, output bit [1:0] resp);
+    data = probe_data[port][id].pop_front();
+    resp = probe_resp[port][id].pop_front();
+  endfunction
+
   // A reset shorter than a cycle can fall and rise between two falling edges,
   // so catch its falling edge here as well. Every admission and open port seen
   // before it belongs to the old state.
@@ -438,8 +446,7 @@ task automatic probe_line(lmf_env env, wr_monitor monitor, int port, longint uns
     resp = RespSlvErr;
     return;
   end
-  data = monitor.probe_data[port][id].pop_front();
-  resp = monitor.probe_resp[port][id].pop_front();
+  monitor.take_probe(port, id, data, resp);
   monitor.probe_admit = monitor.find_admit(line, 0, port, start);
 endtask
 

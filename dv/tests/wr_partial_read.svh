@@ -34,6 +34,7 @@ class wr_partial_read_test extends wr_test_base;
     axi_burst r = gen.single_line(line);
     line_data_t expected = env.line_ref.initial_data(line_addr_t'(line));
     line_data_t seen;
+    bit [1:0] seen_resp;
     int write_index;
     int read_index;
     int read_port = 1 + $urandom_range(1);
@@ -95,8 +96,7 @@ class wr_partial_read_test extends wr_test_base;
       error($sformatf("%s: case %0d read data not seen", name, index));
       return;
     end
-    seen = monitor.probe_data[read_port][int'(r.id)].pop_front();
-    void'(monitor.probe_resp[read_port][int'(r.id)].pop_front());
+    monitor.take_probe(read_port, int'(r.id), seen, seen_resp);
     compare_line($sformatf("%s case %0d kind %0d", name, index, kind), line, seen, expected);
   endtask
 
