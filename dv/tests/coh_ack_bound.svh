@@ -1,17 +1,20 @@
 // WriteAck behind a stream of coherent read data
 
 class coh_ack_bound_test extends coh_test_base;
+  localparam int AckBound = 11;
   int traffic_cycles = 10000;
   int write_percent = 5;
+  int beyond_percent = 1;
   bit feeding;
 
-  // Per tag, from the pins: arrival and admission of each WriteFull
-  bit write_busy[coh_home::NumTags];
-  longint unsigned write_sent[coh_home::NumTags];
-  longint unsigned write_admitted[coh_home::NumTags];
+  // WriteAcks owed, by tag, with the first cycle each is owed
+  longint unsigned owed_from[int];
+  bit owed_stretch;
+  longint unsigned stretch_start;
+  longint unsigned worst_gap;
+  longint unsigned late_acks;
   longint unsigned acks;
-  longint unsigned worst_ack_from_arrival;
-  longint unsigned worst_ack_from_admit;
+  longint unsigned worst_ack_from_owed;
   longint unsigned read_data_cycles;
   longint unsigned window_cycles;
 
@@ -33,12 +36,14 @@ class coh_ack_bound_test extends coh_test_base;
     env.home.return_gap_percent = 0;
   endfunction
 
-  // ReadLines on random lines with WriteFulls among them, for both subchannels
+  // ReadLines on random lines with WriteFulls among them, a few beyond capacity
   task feed_home(lmf_env env);
     while (feeding) begin
       for (int subch = 0; subch < NumSubch; subch++) begin
         while (home.queued(subch) < 4) begin
-          if ($urandom_range(99) < write_percent) home.write_full(line_in_subch(subch), random_data());
+          int draw = $urandom_range(99);
+          if (draw < beyond_percent) home.write_full(beyond_line(subch), random_data());
+          else if (draw < beyond_percent + write_percent) home.write_full(line_in_subch(subch), random_data());
           else home.read(line_in_subch(subch));
         end
       end
@@ -46,53 +51,80 @@ class coh_ack_bound_test extends coh_test_base;
     end
   endtask
 
-  // Arrival, admission and WriteAck of every WriteFull, and the share of
-  // cycles with read data on the response channel
+  function bit owed_at(longint unsigned now);
+    foreach (owed_from[tag]) if (owed_from[tag] <= now) return 1;
+    return 0;
+  endfunction
+
+  // Every cycle with a WriteAck owed must be followed within AckBound cycles
+  // by a cycle that carries one. Sample after the bench has copied the
+  // coherent pins at this falling edge.
   task measure(lmf_env env);
     while (watching) begin
+      longint unsigned now;
       @(negedge env.sys.clk);
+      #1;
+      now = env.cycle();
       if (home.pins.rst_n !== 1'b1) continue;
       if (feeding) window_cycles++;
-      if (home.pins.req_valid === 1'b1) begin
-        int tag = int'(home.pins.req.tag);
-        write_busy[tag] = home.pins.req.op != CohReadLine;
-        write_sent[tag] = env.cycle();
-        write_admitted[tag] = 0;
-      end
-      foreach (env.events.admit_evt[subch]) begin
-        admit_evt_t admit = env.events.admit_evt[subch];
-        if (admit.valid === 1'b1 && admit.source == SourceCoh && write_busy[int'(admit.id)]) begin
-          write_admitted[int'(admit.id)] = env.cycle();
-        end
-      end
+
+      // Response of this cycle
       if (home.pins.rsp_valid === 1'b1) begin
         int tag = int'(home.pins.rsp.tag);
         if (home.pins.rsp.op == CohReadData && feeding) read_data_cycles++;
-        if (home.pins.rsp.op == CohWriteAck && write_busy[tag]) begin
-          write_busy[tag] = 0;
+        if (home.pins.rsp.op == CohWriteAck) begin
           acks++;
-          if (env.cycle() - write_sent[tag] > worst_ack_from_arrival) begin
-            worst_ack_from_arrival = env.cycle() - write_sent[tag];
+          if (owed_stretch) begin
+            if (now - stretch_start > worst_gap) worst_gap = now - stretch_start;
+            if (now - stretch_start > AckBound) begin
+              late_acks++;
+              error($sformatf(
+                    "%s: WriteAck owed from cycle %0d, next WriteAck in cycle %0d, %0d cycles later (bound %0d)",
+                    name,
+                    stretch_start,
+                    now,
+                    now - stretch_start,
+                    AckBound
+                    ));
+            end
+            owed_stretch = 0;
           end
-          if (write_admitted[tag] != 0 && env.cycle() - write_admitted[tag] > worst_ack_from_admit)
-          begin
-            worst_ack_from_admit = env.cycle() - write_admitted[tag];
+          if (owed_from.exists(tag)) begin
+            if (now - owed_from[tag] > worst_ack_from_owed) worst_ack_from_owed = now - owed_from[tag];
+            owed_from.delete(tag);
           end
         end
+      end
+
+      // Writes that become owed: admitted now, or beyond capacity and arrived now
+      if (home.pins.req_valid === 1'b1 && home.pins.req.op != CohReadLine) begin
+        int tag = int'(home.pins.req.tag);
+        if (env.line_ref.is_beyond(home.pins.req.line) && home.tags[tag].busy) owed_from[tag] = now + 1;
+      end
+      foreach (env.events.admit_evt[subch]) begin
+        admit_evt_t admit = env.events.admit_evt[subch];
+        if (admit.valid === 1'b1 && admit.source == SourceCoh && admit.write) begin
+          owed_from[int'(admit.id)] = now;
+        end
+      end
+
+      if (!owed_stretch && owed_at(now)) begin
+        owed_stretch = 1;
+        stretch_start = now;
       end
     end
   endtask
 
   function void report_figures(lmf_env env);
-    $display("[%0d] %s: %0d WriteAcks, worst %0d cycles from arrival and %0d from admission",
-             env.cycle(), name, acks, worst_ack_from_arrival, worst_ack_from_admit);
+    $display("[%0d] %s: %0d WriteAcks, worst %0d cycles owed, worst gap %0d cycles (bound %0d), %0d late",
+             env.cycle(), name, acks, worst_ack_from_owed, worst_gap, AckBound, late_acks);
     $display("[%0d] %s: read data on %0d of %0d response cycles", env.cycle(), name,
              read_data_cycles, window_cycles);
   endfunction
 
   virtual task coh_body(lmf_env env);
-    $display("[%0d] %s: %0d%% WriteFulls among ReadLines, read latency 4 to 8 cycles", env.cycle(),
-             name, write_percent);
+    $display("[%0d] %s: %0d%% WriteFulls and %0d%% beyond capacity among ReadLines, read latency 4 to 8",
+             env.cycle(), name, write_percent, beyond_percent);
     feeding = 1;
     fork
       feed_home(env);
@@ -109,5 +141,8 @@ class coh_ack_bound_test extends coh_test_base;
     finish(env, 20000, name);
     report_figures(env);
     if (acks == 0) error($sformatf("%s: no WriteAck seen", name));
+    if (owed_stretch || owed_from.size() > 0) begin
+      error($sformatf("%s: %0d WriteAcks still owed at the end", name, owed_from.size()));
+    end
   endtask
 endclass

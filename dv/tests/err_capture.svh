@@ -2,6 +2,7 @@
 
 class err_capture_test extends wr_test_base;
   localparam int ErrSourceCoh = 3;
+  localparam int ErrInfoOverflow = 16;
 
   function new();
     name   = "err_capture";
@@ -29,6 +30,7 @@ class err_capture_test extends wr_test_base;
   task burst_error(lmf_env env, int port, output longint unsigned address);
     axi_burst b = gen.random_read();
     b.burst = BurstFixed;
+    b.size = LineOffsetWidth;
     b.len = 3;
     b.delay = 0;
     address = b.addr;
@@ -44,15 +46,16 @@ class err_capture_test extends wr_test_base;
     drain(env, 2000, {name, " read beyond capacity"});
   endtask
 
-  // Four-beat write with WLAST on beat 1; the line is 4-aligned to stay in its page
+  // Three-beat write without WLAST, so only the last beat is wrong. The line
+  // is 4-aligned so that the burst stays in its page.
   task wlast_error(lmf_env env, int port, output longint unsigned address);
     axi_burst b = gen.single_line(gen.random_line() & ~longint'(3));
-    b.len = 3;
+    b.len = 2;
     b.write = 1;
     gen.fill(b, 1);
-    address = b.addr;
-    send_write(env, port, b, 0, 0, 1);
-    drain(env, 2000, {name, " early WLAST"});
+    address = b.beat_addr(b.len);
+    send_write(env, port, b, 0, 0, b.len + 1);
+    drain(env, 2000, {name, " missing WLAST"});
   endtask
 
   // One read whose back-end return carries the error flag
@@ -147,6 +150,28 @@ class err_capture_test extends wr_test_base;
     address = {high[7:0], low};
   endtask
 
+  // Compare the capture registers with one error and an overflow flag
+  task check_capture(lmf_env env, int kind, int source, longint unsigned address, bit overflow,
+                     string what);
+    bit [31:0] status;
+    bit [31:0] info;
+    bit [31:0] expected_info;
+    longint unsigned captured;
+    read_capture(env, status, info, captured);
+    expected_info = (32'(overflow) << ErrInfoOverflow) | (32'(kind) << 8) | 32'(source);
+    $display("[%0d] %s: %s: ERR_STATUS %08h ERR_INFO %08h ERR_ADDR %010h", env.cycle(), name,
+             what, status, info, captured);
+    if (status != (32'd1 << kind)) begin
+      error($sformatf("%s: %s: ERR_STATUS %08h, expected %08h", name, what, status, 32'd1 << kind));
+    end
+    if (info != expected_info) begin
+      error($sformatf("%s: %s: ERR_INFO %08h, expected %08h", name, what, info, expected_info));
+    end
+    if (captured != address) begin
+      error($sformatf("%s: %s: ERR_ADDR %010h, expected %010h", name, what, captured, address));
+    end
+  endtask
+
   virtual task body(lmf_env env);
     int kinds[$] = '{ErrStatusBurst, ErrStatusDecode, ErrStatusWlast, ErrStatusReturn};
     if (csr.coh_built) begin
@@ -156,28 +181,31 @@ class err_capture_test extends wr_test_base;
 
     foreach (kinds[i]) begin
       int kind = kinds[i];
-      int place = (kind == ErrStatusReturn) ? $urandom_range(NumAxiPorts - 1) : i % NumAxiPorts;
+      int place = i % NumAxiPorts;
+      int source = source_of(kind, place);
       longint unsigned first;
       longint unsigned second;
-      bit [31:0] status;
       bit [31:0] info;
-      longint unsigned captured;
+      string what;
 
       // First error of the kind, into a clear status
+      what = $sformatf("kind %0d source %0d", kind, source);
       cause(env, kind, place, first);
       env.wait_cycles(4);
-      read_capture(env, status, info, captured);
-      $display("[%0d] %s: kind %0d source %0d at %010h: ERR_STATUS %08h ERR_INFO %08h ERR_ADDR %010h",
-               env.cycle(), name, kind, source_of(kind, place), first, status, info, captured);
+      check_capture(env, kind, source, first, 0, {what, " first"});
 
-      // Second error of the same kind while the first is held
-      cause(env, kind, place, second);
+      // A second one of the same kind keeps the capture and sets OVERFLOW
+      cause(env, kind, (place + 1) % NumAxiPorts, second);
       env.wait_cycles(4);
-      read_capture(env, status, info, captured);
-      $display("[%0d] %s: second kind %0d at %010h: ERR_STATUS %08h ERR_INFO %08h ERR_ADDR %010h",
-               env.cycle(), name, kind, second, status, info, captured);
+      check_capture(env, kind, source, first, 1, {what, " second"});
 
-      csr.write(env, CsrErrStatus, 32'hffffffff);
+      // OVERFLOW stays until the next capture
+      csr.write(env, CsrErrStatus, 32'hff);
+      csr.read(env, CsrErrInfo, info);
+      if (!info[ErrInfoOverflow]) begin
+        error($sformatf("%s: %s: OVERFLOW cleared with ERR_STATUS (ERR_INFO %08h)", name, what, info));
+      end
     end
+    $display("[%0d] %s: %0d error kinds captured", env.cycle(), name, kinds.size());
   endtask
 endclass
