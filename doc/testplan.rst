@@ -324,6 +324,14 @@ csr_errors         FIXED read, WRAP write of three beats,        Status bit, ERR
                    missing WLAST on every port; a back-end       cleared, write one to clear
                    return with its error flag; unmapped and
                    refused APB accesses
+err_capture        For each kind in turn, with ERR_STATUS        ERR_STATUS, ERR_INFO source and kind, and
+                   clear: a FIXED read, a read beyond            ERR_ADDR as the register page gives it for
+                   capacity, a write without WLAST, a read       the kind; OVERFLOW low on the first
+                   returned with the error flag, and (default    error, high after the second with the
+                   build) a coherent read beyond capacity and    capture unchanged, and still high after
+                   one without a credit; then a second error     ERR_STATUS is cleared
+                   of the same kind from another port or
+                   subchannel
 quiesce_remap      Random traffic on three ports; twice, set     No AR or AW taken during quiesce, IDLE
                    QUIESCE, poll IDLE, move the subchannel,      rises, every write accepted; data and
                    bank and bank-group bits, set hash masks      responses checked under each map
@@ -414,6 +422,12 @@ coh_latency    The AXI load of ``coh_starve``; the home     Wait of every cohere
                other banks; refresh on; 20,000 cycles       subchannel. The worst wait on the
                                                             saturated bank and on the others is
                                                             printed with the count above 256
+coh_ack_bound  For 10,000 cycles the home node sends a      Every cycle in which a WriteAck is owed
+               request every cycle: ReadLines with 5%       (from its admit event, or from the cycle
+               WriteFulls and 1% WriteFulls beyond          after arrival beyond capacity) followed by
+               capacity. Read latency 4 to 8 cycles, bank   a WriteAck within 11 cycles. The worst
+               busy 1 cycle, credit delay 1 to 2            gap, the worst owed time and the share of
+                                                            cycles with read data are printed
 coh_pool_full  Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
                and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
                1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
