@@ -100,9 +100,10 @@ class rob_slow_line_test extends lmf_test;
              env.cycle(), name, done_during, RingSlots);
     if (done_during <= RingSlots) begin
       error($sformatf(
-            "%s: only %0d bursts answered behind the slow line, the ring slots are not freed out of order",
+            "%s: only %0d bursts answered behind the slow line, expected more than %0d",
             name,
-            done_during
+            done_during,
+            RingSlots
             ));
     end
 
