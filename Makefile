@@ -16,7 +16,7 @@ TOPS := lmf_top lmf_top_min
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit model synth clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit formal model synth clean
 
 all: lint test elab
 
@@ -54,6 +54,10 @@ unit:
 	@for bench in sched rob wbuf; do \
 	  $(call sim_unit,$${bench},$(SEED),$(OUT)/unit/$${bench}.$(SEED).log) || exit 1; \
 	done
+
+# Formal proofs at 8 entries, outside CI
+formal:
+	@dv/formal/run_formal.sh $(abspath $(OUT))/formal
 
 # Elaborate each build for synthesis: no latch, loop, undriven or multiply driven net
 elab:

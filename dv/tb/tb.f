@@ -8,3 +8,5 @@ dv/tb/lmf_tb_if.sv
 dv/tb/lmf_tb_pkg.sv
 dv/tests/lmf_tests_pkg.sv
 dv/tb/lmf_tb.sv
+dv/formal/lmf_sched_qualify_check.sv
+dv/formal/lmf_hazard_tail_check.sv

@@ -1,0 +1,252 @@
+// Starvation bound proof harness
+
+module lmf_sched_starve_formal #(
+    parameter int unsigned Entries = 8,
+    parameter int unsigned Banks = 4,
+    localparam int unsigned IndexWidth = $clog2(Entries),
+    localparam int unsigned BankIndexBits = $clog2(Banks)
+) (
+    input logic clk,
+
+    // Limits, held for the whole run
+    input logic [ 7:0] starve_threshold,
+    input logic [11:0] wait_limit,
+
+    // New entries
+    input logic                     alloc_request,
+    input logic [   IndexWidth-1:0] alloc_entry,
+    input logic [BankIndexBits-1:0] alloc_bank,
+
+    // Entry state from the rest of the subchannel
+    input logic [Entries-1:0] ready,
+    input logic [Entries-1:0] row_hit,
+    input logic [Entries-1:0] qos_urgent,
+
+    // Credits and the bank gap, applied after the tiers are formed
+    input logic [Entries-1:0] live
+);
+
+  localparam int unsigned CountWidth = 9;
+  localparam int unsigned WaitCountWidth = IndexWidth + 1;
+
+  logic                                         rst_n = 1'b0;
+  logic [              7:0]                     threshold_held;
+  logic [             11:0]                     wait_limit_held;
+
+  logic                                         alloc_valid;
+  logic [      Entries-1:0]                     entry_valid;
+  logic [      Entries-1:0][ BankIndexBits-1:0] entry_bank;
+  logic [      Entries-1:0][       Entries-1:0] older;
+  logic [      Entries-1:0]                     starve_urgent;
+  logic [      Entries-1:0]                     wait_urgent;
+
+  logic [      Entries-1:0]                     urgent;
+  logic [      Entries-1:0]                     ready_now;
+  logic [        Banks-1:0]                     bank_starving;
+  logic [      Entries-1:0]                     hit_blocked;
+  logic [      Entries-1:0]                     eligible;
+  logic [      Entries-1:0]                     urgent_live;
+  logic [      Entries-1:0]                     hit_live;
+  logic [      Entries-1:0]                     candidates;
+  logic [      Entries-1:0]                     winner;
+  logic                                         pick_valid;
+  logic [   IndexWidth-1:0]                     pick_entry;
+  logic [BankIndexBits-1:0]                     pick_bank;
+
+  logic                                         last_pick_valid;
+  logic [   IndexWidth-1:0]                     last_pick_entry;
+  logic [BankIndexBits-1:0]                     last_pick_bank;
+
+  logic [      Entries-1:0]                     passed_now;
+  logic [      Entries-1:0]                     passed_last;
+  logic [      Entries-1:0][    CountWidth-1:0] passed_count;
+  logic [      Entries-1:0][    CountWidth-1:0] bypass_count;
+  logic [      Entries-1:0][WaitCountWidth-1:0] urgent_wait;
+
+  // Hold reset for the first cycle and the limits after it
+  always_ff @(posedge clk) begin
+    rst_n           <= 1'b1;
+    threshold_held  <= starve_threshold;
+    wait_limit_held <= wait_limit;
+  end
+
+  always_comb
+    assume (!rst_n || (starve_threshold == threshold_held && wait_limit == wait_limit_held));
+
+  // Age order and counters under test
+  lmf_sched_age #(
+      .Entries(Entries)
+  ) u_age (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_entry(alloc_entry),
+      .entry_valid(entry_valid),
+      .older      (older)
+  );
+
+  lmf_sched_count #(
+      .Entries(Entries),
+      .Banks  (Banks)
+  ) u_count (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .starve_threshold(starve_threshold),
+      .wait_limit      (wait_limit),
+      .entry_valid     (entry_valid),
+      .entry_bank      (entry_bank),
+      .entry_forwarded ('0),
+      .older           (older),
+      .eligible        (eligible),
+      .winner          (winner),
+      .bank_picked     (last_pick_valid),
+      .bank_pick_entry (last_pick_entry),
+      .bank_pick_bank  (last_pick_bank),
+      .starve_urgent   (starve_urgent),
+      .wait_urgent     (wait_urgent)
+  );
+
+  // Allocate free entries only
+  assign alloc_valid = alloc_request && !entry_valid[alloc_entry];
+
+  // Block the row hits of a bank with a ready starving entry
+  always_comb begin
+    urgent    = starve_urgent | wait_urgent | qos_urgent;
+    ready_now = entry_valid & ready;
+    bank_starving = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (starve_urgent[entry] && ready_now[entry]) bank_starving[entry_bank[entry]] = 1'b1;
+    end
+    for (int entry = 0; entry < Entries; entry++) begin
+      hit_blocked[entry] = !urgent[entry] && row_hit[entry] && bank_starving[entry_bank[entry]];
+    end
+    eligible = ready_now & ~hit_blocked;
+  end
+
+  // Pick the oldest live entry of the highest tier that has one
+  always_comb begin
+    urgent_live = eligible & urgent & live;
+    hit_live    = eligible & row_hit & live;
+    if (urgent_live != '0) begin
+      candidates = urgent_live;
+    end else if (hit_live != '0) begin
+      candidates = hit_live;
+    end else begin
+      candidates = eligible & live;
+    end
+    for (int entry = 0; entry < Entries; entry++) begin
+      winner[entry] = candidates[entry] && (candidates & older[entry]) == '0;
+    end
+  end
+
+  always_comb begin
+    pick_valid = winner != '0;
+    pick_entry = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (winner[entry]) pick_entry = IndexWidth'(entry);
+    end
+    pick_bank = entry_bank[pick_entry];
+  end
+
+  // Find the entries that a pick passes over in its bank
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      passed_now[entry] = pick_valid && entry_valid[entry] && !winner[entry] &&
+          entry_bank[entry] == pick_bank && older[pick_entry][entry];
+      passed_last[entry] = last_pick_valid && entry_valid[entry] &&
+          entry_bank[entry] == last_pick_bank && older[last_pick_entry][entry];
+    end
+  end
+
+  // Keep the entries and the last pick as the scheduler does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid     <= '0;
+      entry_bank      <= '0;
+      last_pick_valid <= 1'b0;
+      last_pick_entry <= '0;
+      last_pick_bank  <= '0;
+    end else begin
+      entry_valid <= (entry_valid & ~winner) | (Entries'(alloc_valid) << alloc_entry);
+      if (alloc_valid) entry_bank[alloc_entry] <= alloc_bank;
+      last_pick_valid <= pick_valid;
+      last_pick_entry <= pick_entry;
+      last_pick_bank  <= pick_bank;
+    end
+  end
+
+  // Count the picks that passed each entry, at the pick and as the counter sees them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_count <= '0;
+      bypass_count <= '0;
+      urgent_wait  <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (alloc_valid && alloc_entry == IndexWidth'(entry)) begin
+          passed_count[entry] <= '0;
+          bypass_count[entry] <= '0;
+        end else begin
+          if (passed_now[entry] && !passed_count[entry][CountWidth-1]) begin
+            passed_count[entry] <= passed_count[entry] + 1'b1;
+          end
+          if (passed_last[entry] && !winner[entry] && !bypass_count[entry][CountWidth-1]) begin
+            bypass_count[entry] <= bypass_count[entry] + 1'b1;
+          end
+        end
+        if (entry_valid[entry] && urgent[entry] && ready[entry] && live[entry] && pick_valid &&
+            !winner[entry]) begin
+          urgent_wait[entry] <= urgent_wait[entry] + 1'b1;
+        end else begin
+          urgent_wait[entry] <= '0;
+        end
+      end
+    end
+  end
+
+  // Check the bound for each entry
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+    starve_count_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !entry_valid[entry] ||
+      starve_urgent[entry] == (bypass_count[entry] >= {1'b0, starve_threshold}));
+
+    starve_passed_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !entry_valid[entry] || starve_urgent[entry] ||
+      passed_count[entry] <= {1'b0, starve_threshold});
+
+    urgent_never_passed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(passed_now[entry] && urgent[entry] && ready[entry] && live[entry]));
+
+    starving_blocks_hits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(winner[entry] && !urgent[entry] && row_hit[entry] && bank_starving[entry_bank[entry]]));
+
+    urgent_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      urgent_wait[entry] <= WaitCountWidth'(Entries - 1));
+
+    // Strengthen the induction with the counts it cannot infer
+    starve_count_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid[entry] ? CountWidth'(u_count.starve_count[entry]) ==
+          (bypass_count[entry][CountWidth-1] ? CountWidth'(255) : bypass_count[entry])
+                         : u_count.starve_count[entry] == '0);
+
+    passed_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !entry_valid[entry] || passed_count[entry] ==
+          (bypass_count[entry][CountWidth-1] ? bypass_count[entry] :
+           bypass_count[entry] + CountWidth'(passed_last[entry])));
+
+    urgent_wait_older :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      urgent_wait[entry] == '0 || (entry_valid[entry] &&
+      WaitCountWidth'(urgent_wait[entry]) + WaitCountWidth'($countones(
+        entry_valid & older[entry]
+    )) <= WaitCountWidth'(Entries - 1)));
+  end
+
+endmodule
