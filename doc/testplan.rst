@@ -527,3 +527,30 @@ dt_sweep    min      2          Peak equal to the bound for every k
 row_hits    default  1, 3, 4    97.4%, 97.9% and 97.9% of the FR-FCFS count
 row_hits    min      2, 5       98.9% and 99.0% of the FR-FCFS count
 ==========  =======  =========  =================================================
+
+Formal proofs
+-------------
+
+``make formal`` proves the invariants of the scheduler's age matrix and
+counters, the free list, the credit counter and the hazard CAM on copies
+built with 8 entries and 4 banks. It fails on any result short of a full
+proof. The same properties are concurrent assertions in the simulation suite
+at the shipped size. The harnesses, their assumptions and the starvation bound
+are described in Formal proofs, the guide beside the harnesses in ``dv/formal``.
+
+======================  ==========================================  ======================
+Unit (size)             Property                                    Result
+======================  ==========================================  ======================
+Age matrix (8)          Strict total order over the valid           Proved, k-induction
+                        entries, new entry youngest
+Free list (8)           No item lost or duplicated with 1 or 2      Proved, PDR
+                        frees per cycle, lowest free item taken
+Counters (8, 4 banks)   Not urgent after at most ``T`` passes       Proved, k-induction
+                        (RTL), urgent entry never passed and
+                        picked within ``N - 1`` picks (model of
+                        the pick)
+Credit counter (16, 4)  Count within 0 to ``Max``, no take at       Proved, PDR
+                        zero, credits conserved
+Hazard CAM (8)          One tail per line, a tail for every line    Not run, needs the
+                        with a valid entry                          ``Entries`` parameter
+======================  ==========================================  ======================

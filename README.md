@@ -56,6 +56,7 @@ The C register header is `include/lmf_regs.h`.
 | `make test TEST=dt_sweep` | Sweeps the dynamic-threshold alphas and prints measured class occupancy next to the model's |
 | `make unit` | Unit benches of the scheduler, the ROB and the write buffer |
 | `make elab` | Elaboration for synthesis: no latch, loop, undriven or multiply driven net |
+| `make formal` | Proofs of the age matrix, starvation counters, free list, credit counter and hazard tails at 8 entries (outside CI) |
 | `make synth` | Synthesis of both builds at the ASAP7 slow corner (outside CI) |
 | `make model` | The ordering models (outside CI, needs the Debian package `rumur`) |
 
