@@ -43,9 +43,26 @@ module lmf_hazard_tail_formal
   entry_t         [Entries-1:0]              held_source;
   logic                                      pick_allowed;
   logic                                      allocate;
+  logic           [Entries-1:0][Entries-1:0] older;
 
-  int unsigned                               tail_count     [Entries];
+  // Views of the CAM state
+  logic           [Entries-1:0]              cam_valid;
+  logic           [Entries-1:0]              cam_tail;
+  logic           [Entries-1:0]              cam_forwarded;
   logic           [Entries-1:0][Entries-1:0] same_line;
+  logic           [Entries-1:0][Entries-1:0] chained_older;
+  logic           [Entries-1:0][Entries-1:0] reader_of;
+
+  // Per-entry results
+  logic           [Entries-1:0]              tail_single;
+  logic           [Entries-1:0]              tail_present;
+  logic           [Entries-1:0]              pred_sound;
+  logic           [Entries-1:0]              source_sound;
+  logic           [Entries-1:0]              head_sound;
+  logic           [Entries-1:0]              tail_sound;
+  logic           [Entries-1:0]              pins_sound;
+  logic           [Entries-1:0]              record_sound;
+  logic           [Entries-1:0]              age_sound;
 
   // Hold reset for the first cycle
   always_ff @(posedge clk) rst_n <= 1'b1;
@@ -66,6 +83,18 @@ module lmf_hazard_tail_formal
       .pinned           (pinned),
       .merge_pending    (merge_pending),
       .raw_blocked_reads()
+  );
+
+  // Order the entries by allocation
+  lmf_sched_age #(
+      .Entries(Entries)
+  ) u_age (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(allocate),
+      .alloc_entry(lookup_entry),
+      .entry_valid(held),
+      .older      (older)
   );
 
   // Look up a free entry on one of a few lines, so that lines collide, with two IDs
@@ -117,28 +146,84 @@ module lmf_hazard_tail_formal
     end
   end
 
-  // Compare the lines of the valid entries
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
-    for (genvar other = 0; other < Entries; other++) begin : g_other
-      assign same_line[entry][other] = u_hazard.valid[other] &&
-          u_hazard.line[other] == u_hazard.line[entry];
+  // Relate the entries of the CAM
+  always_comb begin
+    cam_valid     = u_hazard.valid;
+    cam_tail      = u_hazard.tail;
+    cam_forwarded = u_hazard.forwarded;
+    for (int entry = 0; entry < Entries; entry++) begin
+      for (int other = 0; other < Entries; other++) begin
+        same_line[entry][other] = cam_valid[other] && u_hazard.line[other] == u_hazard.line[entry];
+        chained_older[entry][other] = same_line[entry][other] && !cam_forwarded[other] &&
+            older[entry][other];
+        reader_of[entry][other] = cam_valid[other] && cam_forwarded[other] &&
+            u_hazard.forward_source[other] == entry_t'(entry);
+      end
     end
-    assign tail_count[entry] = $countones(same_line[entry] & u_hazard.tail);
+  end
+
+  // Judge each entry
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      entry_t pred;
+      entry_t source;
+      pred = u_hazard.pred[entry];
+      source = u_hazard.forward_source[entry];
+      tail_single[entry] = !(cam_valid[entry] && cam_tail[entry]) ||
+          $countones(same_line[entry] & cam_tail) == 1;
+      tail_present[entry] = !cam_valid[entry] || (same_line[entry] & cam_tail) != '0;
+      pred_sound[entry]      = !(cam_valid[entry] && u_hazard.has_pred[entry]) ||
+          (pred < entry_t'(Entries) && held[pred] && chained_older[entry][pred] &&
+          (chained_older[entry] & ~older[pred] & ~(Entries'(1) << pred)) == '0);
+      source_sound[entry]    = !cam_forwarded[entry] ||
+          (cam_valid[entry] && !cam_tail[entry] && !u_hazard.has_pred[entry] &&
+          source < entry_t'(Entries) && held[source] && older[entry][source] &&
+          u_hazard.write[source] && !cam_forwarded[source] &&
+          u_hazard.line[source] == u_hazard.line[entry]);
+      head_sound[entry]      = !cam_valid[entry] || cam_forwarded[entry] ||
+          u_hazard.has_pred[entry] || chained_older[entry] == '0;
+      tail_sound[entry]      = !cam_tail[entry] || (!cam_forwarded[entry] && (same_line[entry] &
+          ~cam_forwarded & ~older[entry] & ~(Entries'(1) << entry)) == '0);
+      pins_sound[entry] = int'(u_hazard.pin_count[entry]) == $countones(reader_of[entry]);
+      record_sound[entry]    = !held[entry] || (held_write[entry] == u_hazard.write[entry] &&
+          held_forwarded[entry] == cam_forwarded[entry] &&
+          (!held_forwarded[entry] || held_source[entry] == u_hazard.forward_source[entry]));
+    end
+  end
+
+  // Check that the age order is transitive over the held entries
+  always_comb begin
+    for (int first = 0; first < Entries; first++) begin
+      age_sound[first] = !older[first][first];
+      for (int second = 0; second < Entries; second++) begin
+        if (held[first] && held[second] && older[first][second] &&
+            (older[second] & held & ~older[first]) != '0) begin
+          age_sound[first] = 1'b0;
+        end
+      end
+    end
   end
 
   // Check one tail per line
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_assert
-    one_tail_per_line :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(u_hazard.valid[entry] && u_hazard.tail[entry]) ||
-      tail_count[entry] == 1);
-
-    line_has_tail :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !u_hazard.valid[entry] || tail_count[entry] != 0);
+  always_comb begin
+    if (rst_n) begin
+      one_tail_per_line : assert (tail_single == '1);
+      line_has_tail : assert (tail_present == '1);
+    end
   end
 
-  valid_matches_held :
-  assert property (@(posedge clk) disable iff (!rst_n) u_hazard.valid == held);
+  // Strengthen the induction with the shape of the chains
+  always_comb begin
+    if (rst_n) begin
+      valid_matches_held : assert (cam_valid == held && (cam_tail & ~cam_valid) == '0);
+      pred_older_on_line : assert (pred_sound == '1);
+      source_older_on_line : assert (source_sound == '1);
+      head_oldest : assert (head_sound == '1);
+      tail_youngest : assert (tail_sound == '1);
+      pins_counted : assert (pins_sound == '1);
+      records_match : assert (record_sound == '1);
+      age_order : assert (age_sound == '1);
+    end
+  end
 
 endmodule
