@@ -545,7 +545,7 @@ Age matrix (8)          Strict total order over the valid           Proved, k-in
                         entries, new entry youngest
 Free list (8)           No item lost or duplicated with 1 or 2      Proved, PDR
                         frees per cycle, lowest free item taken
-Counters (8, 4 banks)   Not urgent after at most ``T`` passes       Proved, k-induction
+Counters (8, 4 banks)   Urgent after at most ``T + 1`` passes       Proved, k-induction
                         (RTL), urgent entry never passed and
                         picked within ``N - 1`` picks (model of
                         the pick)
