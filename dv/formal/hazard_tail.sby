@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 4
+depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -G Entries=8 -G Lines=3 --top lmf_hazard_tail_formal lmf_pkg.sv lmf_sched_age.sv lmf_hazard.sv lmf_hazard_tail_formal.sv

@@ -63,6 +63,7 @@ module lmf_hazard_tail_formal
   logic           [Entries-1:0]              pins_sound;
   logic           [Entries-1:0]              record_sound;
   logic           [Entries-1:0]              age_sound;
+  logic           [Entries-1:0]              line_sound;
 
   // Hold reset for the first cycle
   always_ff @(posedge clk) rst_n <= 1'b1;
@@ -185,6 +186,7 @@ module lmf_hazard_tail_formal
       tail_sound[entry]      = !cam_tail[entry] || (!cam_forwarded[entry] && (same_line[entry] &
           ~cam_forwarded & ~older[entry] & ~(Entries'(1) << entry)) == '0);
       pins_sound[entry] = int'(u_hazard.pin_count[entry]) == $countones(reader_of[entry]);
+      line_sound[entry] = !held[entry] || u_hazard.line[entry] < line_addr_t'(Lines);
       record_sound[entry]    = !held[entry] || (held_write[entry] == u_hazard.write[entry] &&
           held_forwarded[entry] == cam_forwarded[entry] &&
           (!held_forwarded[entry] || held_source[entry] == u_hazard.forward_source[entry]));
@@ -216,6 +218,7 @@ module lmf_hazard_tail_formal
   always_comb begin
     if (rst_n) begin
       valid_matches_held : assert (cam_valid == held && (cam_tail & ~cam_valid) == '0);
+      lines_drawn : assert (line_sound == '1);
       pred_older_on_line : assert (pred_sound == '1);
       source_older_on_line : assert (source_sound == '1);
       head_oldest : assert (head_sound == '1);
