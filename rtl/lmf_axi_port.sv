@@ -77,7 +77,8 @@ module lmf_axi_port
     output logic                   busy,
     output logic                   error_valid,
     output error_e                 error_code,
-    output logic   [AddrWidth-1:0] error_addr
+    output logic   [AddrWidth-1:0] error_addr,
+    output logic                   error_overflow
 );
 
   localparam int unsigned NumErrorKinds = 3;
@@ -94,8 +95,12 @@ module lmf_axi_port
   error_e                                    split_error_code;
   logic   [    AddrWidth-1:0]                split_error_addr;
   logic                                      wlast_error;
+  logic   [    AddrWidth-1:0]                wlast_error_addr;
 
   logic   [NumErrorKinds-1:0]                error_new;
+  logic   [NumErrorKinds-1:0]                error_twice;
+  logic   [NumErrorKinds-1:0]                error_folded;
+  logic   [NumErrorKinds-1:0]                error_lost;
   logic   [NumErrorKinds-1:0][AddrWidth-1:0] error_new_addr;
   logic   [NumErrorKinds-1:0]                error_pending;
   logic   [NumErrorKinds-1:0][AddrWidth-1:0] error_pending_addr;
@@ -175,7 +180,8 @@ module lmf_axi_port
       .split_error_valid(split_error_valid),
       .split_error_code (split_error_code),
       .split_error_addr (split_error_addr),
-      .wlast_error      (wlast_error)
+      .wlast_error      (wlast_error),
+      .wlast_error_addr (wlast_error_addr)
   );
 
   assign busy = read_busy || write_busy;
@@ -184,16 +190,20 @@ module lmf_axi_port
   always_comb begin
     error_new = '0;
     error_new_addr = '0;
+    error_twice = '0;
     if (split_error_valid) begin
       error_new[split_error_code==ErrBurst?KindBurst : KindDecode] = 1'b1;
       error_new_addr[split_error_code==ErrBurst?KindBurst : KindDecode] = split_error_addr;
     end
     if (read_error_valid) begin
+      error_twice[read_error_code==ErrBurst?KindBurst : KindDecode] =
+          error_new[read_error_code==ErrBurst?KindBurst : KindDecode];
       error_new[read_error_code==ErrBurst?KindBurst : KindDecode] = 1'b1;
       error_new_addr[read_error_code==ErrBurst?KindBurst : KindDecode] = read_error_addr;
     end
     if (wlast_error) begin
       error_new[KindWlast] = 1'b1;
+      error_new_addr[KindWlast] = wlast_error_addr;
     end
   end
 
@@ -209,12 +219,16 @@ module lmf_axi_port
   end
 
   // Hold each kind until sent. A second error of a kind that is still pending
-  // is folded into it, so only the first address of the two is reported.
+  // is folded into it, and the report carries the loss as an overflow.
+  assign error_folded = error_new & ((error_pending & ~error_sent) | error_twice);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_pending <= '0;
+      error_lost <= '0;
     end else begin
       error_pending <= (error_pending & ~error_sent) | error_new;
+      error_lost <= (error_lost & ~error_sent) | error_folded;
     end
   end
 
@@ -238,8 +252,11 @@ module lmf_axi_port
       error_addr = error_pending_addr[KindDecode];
     end else if (error_sent[KindWlast]) begin
       error_code = ErrWlast;
+      error_addr = error_pending_addr[KindWlast];
     end
   end
+
+  assign error_overflow = |(error_sent & error_lost);
 
   // Assertions
 `ifndef SYNTHESIS

@@ -77,6 +77,7 @@ module lmf_axi_rd
   // Reads always fetch the whole line
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                 run_partial;
+  logic          [ LineOffsetWidth-1:0] run_wrap_mask;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 advance;
 
@@ -135,17 +136,18 @@ module lmf_axi_rd
   lmf_axi_split #(
       .axi_ax_t(axi_ax_t)
   ) u_split (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .burst_valid(!burst_empty),
-      .burst      (burst),
-      .run_line   (run_line),
-      .run_offset (run_offset),
-      .run_beats  (run_beats),
-      .run_last   (run_last),
-      .run_error  (run_error),
-      .run_partial(run_partial),
-      .advance    (advance)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .burst_valid  (!burst_empty),
+      .burst        (burst),
+      .run_line     (run_line),
+      .run_offset   (run_offset),
+      .run_beats    (run_beats),
+      .run_last     (run_last),
+      .run_error    (run_error),
+      .run_partial  (run_partial),
+      .run_wrap_mask(run_wrap_mask),
+      .advance      (advance)
   );
 
   lmf_addr_map u_addr_map (

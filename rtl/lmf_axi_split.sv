@@ -22,6 +22,7 @@ module lmf_axi_split
     output logic                             run_last,
     output logic                             run_error,
     output logic                             run_partial,
+    output logic       [LineOffsetWidth-1:0] run_wrap_mask,
     input  logic                             advance
 );
 
@@ -106,6 +107,9 @@ module lmf_axi_split
   assign run_line = current_line;
   assign run_offset = in_burst ? '0 : burst.addr[LineOffsetWidth-1:0];
   assign run_last = run_beats == remaining;
+
+  // Beat offsets of a wrap inside one line stay within its container
+  assign run_wrap_mask = small_wrap ? LineOffsetWidth'((1 << wrap_bytes_log) - 1) : '1;
 
   // Flag a run that leaves bytes of its line untouched
   assign run_bytes = (LineBytesWidth + 8)'(run_beats) << burst.size;

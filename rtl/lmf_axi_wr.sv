@@ -52,7 +52,8 @@ module lmf_axi_wr
     output logic                   split_error_valid,
     output error_e                 split_error_code,
     output logic   [AddrWidth-1:0] split_error_addr,
-    output logic                   wlast_error
+    output logic                   wlast_error,
+    output logic   [AddrWidth-1:0] wlast_error_addr
 );
 
   localparam int unsigned MaxBursts = int'(Cfg.burst_table_entries);
@@ -64,6 +65,7 @@ module lmf_axi_wr
   localparam int unsigned ResponseDepth = 8;
   localparam int unsigned LenWidth = 8;
   localparam int unsigned ListCountWidth = $clog2(LineListDepth + 1);
+  localparam int unsigned SizeWidth = 3;
 
   typedef struct packed {
     logic      subch;
@@ -72,11 +74,15 @@ module lmf_axi_wr
 
   // One entry per run in split order; the burst's last run carries its B
   typedef struct packed {
-    logic                      drop;
-    logic [BeatCountWidth-1:0] beats;
-    logic                      burst_last;
-    logic [AxiIdWidth-1:0]     id;
-    logic [1:0]                resp;
+    logic                       drop;
+    logic [BeatCountWidth-1:0]  beats;
+    logic                       burst_last;
+    logic [AxiIdWidth-1:0]      id;
+    logic [1:0]                 resp;
+    line_addr_t                 line;
+    logic [LineOffsetWidth-1:0] offset;
+    logic [SizeWidth-1:0]       size;
+    logic [LineOffsetWidth-1:0] wrap_mask;
   } line_info_t;
 
   typedef struct packed {
@@ -87,6 +93,7 @@ module lmf_axi_wr
   typedef struct packed {
     line_data_t data;
     line_mask_t strb;
+    logic       last;
   } beat_t;
 
   logic         [OutstandingWidth-1:0] outstanding;
@@ -104,6 +111,7 @@ module lmf_axi_wr
   logic                                run_last;
   logic                                run_error;
   logic                                run_partial;
+  logic         [ LineOffsetWidth-1:0] run_wrap_mask;
   logic                                advance;
   logic                                run_subch;
   dram_addr_t                          run_dram;
@@ -128,7 +136,6 @@ module lmf_axi_wr
   logic         [        LenWidth-1:0] w_count;
   logic                                w_fire;
   logic                                w_burst_done;
-  logic                                wlast_reported;
 
   logic                                beat_full;
   logic                                beat_empty;
@@ -147,6 +154,12 @@ module lmf_axi_wr
   logic                                target_valid;
 
   logic         [  BeatCountWidth-1:0] steer_beat;
+  logic         [ LineOffsetWidth-1:0] steer_offset_q;
+  logic         [ LineOffsetWidth-1:0] steer_offset;
+  logic         [ LineOffsetWidth-1:0] steer_size_mask;
+  logic         [ LineOffsetWidth-1:0] steer_next_offset;
+  line_mask_t                          steer_lanes;
+  logic                                wlast_reported;
   logic                                line_end;
   logic                                burst_end;
   logic                                offer;
@@ -197,17 +210,18 @@ module lmf_axi_wr
   lmf_axi_split #(
       .axi_ax_t(axi_ax_t)
   ) u_split (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .burst_valid(!burst_empty),
-      .burst      (burst),
-      .run_line   (run_line),
-      .run_offset (run_offset),
-      .run_beats  (run_beats),
-      .run_last   (run_last),
-      .run_error  (run_error),
-      .run_partial(run_partial),
-      .advance    (advance)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .burst_valid  (!burst_empty),
+      .burst        (burst),
+      .run_line     (run_line),
+      .run_offset   (run_offset),
+      .run_beats    (run_beats),
+      .run_last     (run_last),
+      .run_error    (run_error),
+      .run_partial  (run_partial),
+      .run_wrap_mask(run_wrap_mask),
+      .advance      (advance)
   );
 
   lmf_addr_map u_addr_map (
@@ -283,6 +297,10 @@ module lmf_axi_wr
     info.beats = run_beats;
     info.burst_last = run_last;
     info.id = burst.id;
+    info.line = run_line;
+    info.offset = run_offset;
+    info.size = burst.size;
+    info.wrap_mask = run_wrap_mask;
     if (run_error) begin
       info.resp = RespSlvErr;
     end else if (decode_seen || run_beyond) begin
@@ -337,17 +355,14 @@ module lmf_axi_wr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_count <= '0;
-      wlast_reported <= 1'b0;
     end else if (w_fire) begin
       w_count <= w_burst_done ? '0 : w_count + 1'b1;
-      wlast_reported <= !w_burst_done && (wlast_reported || wlast_error);
     end
   end
 
-  assign wlast_error  = w_fire && !wlast_reported && (w.last != (w_count == w_len));
-
   assign beat_in.data = w.data;
   assign beat_in.strb = w.strb;
+  assign beat_in.last = w.last;
 
   lmf_fifo #(
       .Depth (BeatBufferDepth),
@@ -412,6 +427,18 @@ module lmf_axi_wr
   assign write_go = write_valid && wbuf_wr_ready[target.subch];
   assign beat_go = drop_go || write_go;
 
+  // Find the byte lanes of the head beat
+  assign steer_offset = (steer_beat == '0) ? info_head.offset : steer_offset_q;
+  assign steer_size_mask = LineOffsetWidth'((1 << info_head.size) - 1);
+  assign steer_next_offset = (steer_offset & ~steer_size_mask) + (steer_size_mask + 1'b1);
+
+  always_comb begin
+    for (int lane = 0; lane < StrbWidth; lane++) begin
+      steer_lanes[lane] = LineOffsetWidth'(lane) >= steer_offset &&
+          LineOffsetWidth'(lane) <= (steer_offset | steer_size_mask);
+    end
+  end
+
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_steer
     assign wbuf_wr_valid[subch] = write_valid && target.subch == subch;
 
@@ -419,7 +446,7 @@ module lmf_axi_wr
       wbuf_wr[subch] = '0;
       wbuf_wr[subch].entry = target.entry;
       wbuf_wr[subch].data = beat_head.data;
-      wbuf_wr[subch].strb = beat_head.strb;
+      wbuf_wr[subch].strb = beat_head.strb & steer_lanes;
       wbuf_wr[subch].last = line_end;
     end
   end
@@ -427,8 +454,23 @@ module lmf_axi_wr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       steer_beat <= '0;
+      steer_offset_q <= '0;
     end else if (beat_go) begin
       steer_beat <= line_end ? '0 : steer_beat + 1'b1;
+      steer_offset_q <= (steer_offset & ~info_head.wrap_mask) |
+          (steer_next_offset & info_head.wrap_mask);
+    end
+  end
+
+  // Check WLAST as the beat leaves, once per burst
+  assign wlast_error = beat_go && !wlast_reported && (beat_head.last != burst_end);
+  assign wlast_error_addr = {info_head.line, info_head.offset};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wlast_reported <= 1'b0;
+    end else if (beat_go) begin
+      wlast_reported <= !burst_end && (wlast_reported || wlast_error);
     end
   end
 

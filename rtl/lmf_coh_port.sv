@@ -53,16 +53,19 @@ module lmf_coh_port
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Coherent read data from the ROB
-    input logic                         line_valid,
-    input logic       [CohTagWidth-1:0] line_tag,
-    input line_data_t                   line_data,
-    input logic                         line_error,
+    input  logic                         line_valid,
+    input  logic       [CohTagWidth-1:0] line_tag,
+    input  line_data_t                   line_data,
+    input  logic                         line_error,
+    output logic                         line_hold,
 
     // Status
-    output logic credits_home,
-    output logic busy,
-    output logic credit_error,
-    output logic decode_error
+    output logic       credits_home,
+    output logic       busy,
+    output logic       credit_error,
+    output line_addr_t credit_error_line,
+    output logic       decode_error,
+    output line_addr_t decode_error_line
 );
 
   localparam int unsigned QueueDepth = int'(Cfg.coh_queue_depth);
@@ -292,6 +295,7 @@ module lmf_coh_port
       .line_data    (line_data),
       .line_error   (line_error),
       .line_subch   (read_subch[line_tag]),
+      .line_hold    (line_hold),
       .error_valid  (error_valid),
       .error_write  (sample_write),
       .error_tag    (sample_req.tag),
@@ -305,14 +309,18 @@ module lmf_coh_port
       .pending      (rsp_pending)
   );
 
-  // Status
+  // Report errors with the request's line; a bad credit return has none
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_error <= 1'b0;
+      credit_error_line <= '0;
       decode_error <= 1'b0;
+      decode_error_line <= '0;
     end else begin
       credit_error <= subch_error != '0;
+      credit_error_line <= (subch_request & ~subch_accept) != '0 ? sample_req.line : '0;
       decode_error <= error_valid;
+      decode_error_line <= sample_req.line;
     end
   end
 

@@ -9,12 +9,13 @@ module lmf_coh_rsp
     input logic clk,
     input logic rst_n,
 
-    // Read data from the ROB, taken in its cycle
-    input logic                         line_valid,
-    input logic       [CohTagWidth-1:0] line_tag,
-    input line_data_t                   line_data,
-    input logic                         line_error,
-    input logic                         line_subch,
+    // Read data from the ROB, taken in its cycle; a hold stops the next line
+    input  logic                         line_valid,
+    input  logic       [CohTagWidth-1:0] line_tag,
+    input  line_data_t                   line_data,
+    input  logic                         line_error,
+    input  logic                         line_subch,
+    output logic                         line_hold,
 
     // Answers without memory access
     input logic                   error_valid,
@@ -41,6 +42,8 @@ module lmf_coh_rsp
   localparam int unsigned AckSources = NumSubch + 1;
   localparam int unsigned ErrorAckSource = NumSubch;
   localparam int unsigned SourceIndexWidth = $clog2(AckSources);
+  localparam int unsigned AckWaitLimit = 8;
+  localparam int unsigned AckWaitWidth = $clog2(AckWaitLimit + 1);
 
   typedef logic [CohTagWidth-1:0] tag_t;
   typedef logic [SourceIndexWidth-1:0] source_index_t;
@@ -50,37 +53,39 @@ module lmf_coh_rsp
     logic subch;
   } answer_t;
 
-  answer_t                        error_item;
-  logic                           error_read_push;
-  logic                           error_read_pop;
-  logic                           error_read_empty;
-  logic                           error_read_full;
-  answer_t                        error_read_head;
-  logic                           error_ack_push;
-  logic                           error_ack_pop;
-  logic                           error_ack_empty;
-  logic                           error_ack_full;
-  answer_t                        error_ack_head;
-  logic          [  NumSubch-1:0] ack_pop;
-  logic          [  NumSubch-1:0] ack_empty;
-  logic          [  NumSubch-1:0] ack_full;
-  tag_t          [  NumSubch-1:0] ack_head;
+  answer_t                          error_item;
+  logic                             error_read_push;
+  logic                             error_read_pop;
+  logic                             error_read_empty;
+  logic                             error_read_full;
+  answer_t                          error_read_head;
+  logic                             error_ack_push;
+  logic                             error_ack_pop;
+  logic                             error_ack_empty;
+  logic                             error_ack_full;
+  answer_t                          error_ack_head;
+  logic          [    NumSubch-1:0] ack_pop;
+  logic          [    NumSubch-1:0] ack_empty;
+  logic          [    NumSubch-1:0] ack_full;
+  tag_t          [    NumSubch-1:0] ack_head;
 
-  logic          [AckSources-1:0] ack_ready;
-  tag_t          [AckSources-1:0] ack_source_tag;
-  source_index_t                  ack_next;
-  logic          [AckSources-1:0] ack_grant;
-  tag_t                           ack_grant_tag;
-  logic                           send_line;
-  logic                           send_error_read;
-  logic                           send_ack;
-  logic                           send_any;
+  logic          [  AckSources-1:0] ack_ready;
+  tag_t          [  AckSources-1:0] ack_source_tag;
+  source_index_t                    ack_next;
+  logic          [  AckSources-1:0] ack_grant;
+  tag_t                             ack_grant_tag;
+  logic          [AckWaitWidth-1:0] ack_wait;
+  logic                             ack_urgent;
+  logic                             send_line;
+  logic                             send_error_read;
+  logic                             send_ack;
+  logic                             send_any;
 
-  logic                           rsp_valid;
-  coh_rsp_op_e                    rsp_op;
-  tag_t                           rsp_tag;
-  logic                           rsp_error;
-  line_data_t                     rsp_data;
+  logic                             rsp_valid;
+  coh_rsp_op_e                      rsp_op;
+  tag_t                             rsp_tag;
+  logic                             rsp_error;
+  line_data_t                       rsp_data;
 
   function automatic source_index_t source_after(source_index_t base, int unsigned step);
     int unsigned source;
@@ -154,7 +159,7 @@ module lmf_coh_rsp
     );
   end
 
-  // Send ROB data first, then error reads, then acknowledgements in turn
+  // Acknowledgement sources take turns
   always_comb begin
     for (int subch = 0; subch < NumSubch; subch++) begin
       ack_ready[subch]      = !ack_empty[subch];
@@ -185,13 +190,31 @@ module lmf_coh_rsp
     end
   end
 
+  // Send ROB data first, except that an acknowledgement which has waited
+  // AckWaitLimit cycles goes ahead of everything. The ROB line already on its
+  // way cannot be refused, so the hold stops the line after it and the
+  // acknowledgement takes that slot.
+  assign ack_urgent      = ack_wait == AckWaitWidth'(AckWaitLimit);
+  assign line_hold       = ack_urgent && line_valid;
+
   assign send_line       = line_valid;
-  assign send_error_read = !line_valid && !error_read_empty;
-  assign send_ack        = !line_valid && error_read_empty && (ack_ready != '0);
+  assign send_ack        = !line_valid && (ack_ready != '0) && (ack_urgent || error_read_empty);
+  assign send_error_read = !line_valid && !error_read_empty && !send_ack;
   assign send_any        = send_line || send_error_read || send_ack;
 
-  assign error_read_pop  = send_error_read;
-  assign error_ack_pop   = send_ack && ack_grant[ErrorAckSource];
+  // Count the cycles an acknowledgement waits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_wait <= '0;
+    end else if (send_ack || ack_ready == '0) begin
+      ack_wait <= '0;
+    end else if (!ack_urgent) begin
+      ack_wait <= ack_wait + 1'b1;
+    end
+  end
+
+  assign error_read_pop = send_error_read;
+  assign error_ack_pop  = send_ack && ack_grant[ErrorAckSource];
 
   always_comb begin
     for (int subch = 0; subch < NumSubch; subch++) begin
@@ -274,6 +297,18 @@ module lmf_coh_rsp
   a_error_ack_room :
   assert property (@(posedge clk) disable iff (!rst_n) error_ack_push |-> !error_ack_full)
   else $error("lmf_coh_rsp: error acknowledgement queue overflow");
+
+  a_hold_stops_line :
+  assert property (@(posedge clk) disable iff (!rst_n) line_hold |=> !line_valid)
+  else $error("lmf_coh_rsp: ROB sent a line while held");
+
+  a_urgent_ack_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_urgent && !line_valid |-> send_ack)
+  else $error("lmf_coh_rsp: urgent acknowledgement not sent");
+
+  a_ack_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_urgent |-> ##2 !ack_urgent)
+  else $error("lmf_coh_rsp: acknowledgement held back past its bound");
 
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_ack_check
     a_ack_room :

@@ -3,7 +3,9 @@
 module lmf_csr
   import lmf_pkg::*;
 #(
-    parameter lmf_cfg_t Cfg = LmfCfgDefault
+    parameter lmf_cfg_t Cfg = LmfCfgDefault,
+    parameter type alloc_t = lmf_pkg::alloc_t,
+    parameter type be_ret_t = lmf_pkg::be_ret_t
 ) (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -42,12 +44,17 @@ module lmf_csr
     input logic  [NumSubch-1:0][NumClasses-1:0][6:0] class_occupancy,
 
     // Error reports; several can arrive in one cycle
-    input logic   [NumAxiPorts-1:0]                error_valid,
-    input error_e [NumAxiPorts-1:0]                error_code,
-    input logic   [NumAxiPorts-1:0][AddrWidth-1:0] error_addr,
-    input logic                                    return_error,
-    input logic                                    coh_credit_error,
-    input logic                                    coh_decode_error
+    input logic       [NumAxiPorts-1:0]                error_valid,
+    input error_e     [NumAxiPorts-1:0]                error_code,
+    input logic       [NumAxiPorts-1:0][AddrWidth-1:0] error_addr,
+    input logic       [NumAxiPorts-1:0]                error_overflow,
+    input alloc_t     [   NumSubch-1:0]                alloc,
+    input logic       [   NumSubch-1:0]                be_ret_valid,
+    input be_ret_t    [   NumSubch-1:0]                be_ret,
+    input logic                                        coh_credit_error,
+    input line_addr_t                                  coh_credit_error_line,
+    input logic                                        coh_decode_error,
+    input line_addr_t                                  coh_decode_error_line
 );
 
   typedef logic [11:0] offset_t;
@@ -98,26 +105,13 @@ module lmf_csr
 
   // Identification
   localparam word_t IdValue = 32'h4C4D_4645;
-  localparam word_t VersionValue = 32'h0001_0000;
+  localparam word_t VersionValue = 32'h0001_0001;
 
   // Error status bits
   localparam int unsigned NumErrBits = 8;
-  localparam int unsigned ErrBitRefused = 6;
-  localparam int unsigned ErrBitUnmapped = 7;
   localparam int unsigned ErrKindWidth = $clog2(NumErrBits);
   localparam int unsigned ErrSourceWidth = 3;
-
-  // Error sources, in capture priority order
-  localparam int unsigned NumErrSources = NumAxiPorts + 4;
-  localparam int unsigned ErrSourceReturn = NumAxiPorts;
-  localparam int unsigned ErrSourceCohCredit = NumAxiPorts + 1;
-  localparam int unsigned ErrSourceCohDecode = NumAxiPorts + 2;
-  localparam int unsigned ErrSourceApb = NumAxiPorts + 3;
-
-  // Source codes in ERR_INFO
-  localparam logic [ErrSourceWidth-1:0] SourceCodeCoh = ErrSourceWidth'(NumAxiPorts);
-  localparam logic [ErrSourceWidth-1:0] SourceCodeBackEnd = ErrSourceWidth'(NumAxiPorts + 1);
-  localparam logic [ErrSourceWidth-1:0] SourceCodeApb = ErrSourceWidth'(NumAxiPorts + 2);
+  localparam int unsigned ErrOverflowBit = 16;
 
   // Legal limits
   localparam int unsigned SumWidth = 9;
@@ -454,18 +448,51 @@ module lmf_csr
         (regs.mode_timeout != '0) && (regs.starve_threshold != '0) && (regs.wait_limit != '0);
   endfunction
 
+  // Decode the access type of an offset
+  function automatic access_e decode_access(offset_t offset);
+    access_e access;
+    case (offset)
+      RegId, RegVersion, RegBuild, RegStatus, RegOccupancy0, RegOccupancy1, RegErrInfo,
+          RegErrAddrLo, RegErrAddrHi:
+      access = AccessRead;
+      RegCtrl: access = AccessControl;
+      RegErrStatus: access = AccessErrClear;
+      RegIrqEnable: access = AccessIrqEnable;
+      RegMapSel, RegMapBankGroupSel, RegMapColumn0, RegMapColumn1, RegAdmitReserve,
+          RegAdmitAlpha, RegAdmitRobLimit, RegAdmitBankQueue, RegAdmitWeight,
+          RegSchedWatermark, RegSchedTimeout, RegSchedBank, RegQosRtLevel, RegQosRate,
+          RegQosBurst, RegQosTick, RegQosLatency:
+      access = AccessProtected;
+      default: begin
+        if (offset[1:0] != 2'b00) begin
+          access = AccessNone;
+        end else if (offset >= RegMapBankGroupHash0 && offset <= RegMapLast) begin
+          access = AccessProtected;
+        end else if (offset >= RegQosReservedFirst && offset <= RegQosReservedLast) begin
+          access = AccessRead;
+        end else begin
+          access = AccessNone;
+        end
+      end
+    endcase
+    return access;
+  endfunction
+
   // Status and control state
   logic                         quiesce_q;
-  logic    [    NumErrBits-1:0] err_status_q;
+  logic    [    NumErrBits-1:0] err_status;
   logic    [    NumErrBits-1:0] irq_enable_q;
-  logic    [ErrSourceWidth-1:0] err_source_q;
-  logic    [  ErrKindWidth-1:0] err_kind_q;
-  logic    [     AddrWidth-1:0] err_addr_q;
+  logic    [ErrSourceWidth-1:0] err_source;
+  logic    [  ErrKindWidth-1:0] err_kind;
+  logic                         err_overflow;
+  logic    [     AddrWidth-1:0] err_addr;
 
-  // APB transfer captured in the cycle before its completion
-  logic                         pending_q;
+  // APB transfer: captured, checked in the first access cycle, completed in the second
+  logic                         check_q;
+  logic                         ready_q;
   access_e                      access_q;
   offset_t                      offset_q;
+  logic                         write_q;
   word_t                        write_data_q;
   word_t                        lane_mask_q;
   logic                         write_ok_q;
@@ -473,20 +500,16 @@ module lmf_csr
   logic                         unmapped_q;
   word_t                        prdata_q;
 
-  // Transfer decode
   logic                         capture;
-  offset_t                      capture_offset;
   word_t                        capture_lane_mask;
   word_t                        read_word;
-  access_e                      capture_access;
   word_t                        candidate_word;
   logic                         candidate_legal;
-  logic                         capture_refused;
+  logic                         check_refused;
 
   // Capture a transfer in its setup phase, or in its access phase when the block
-  // was closed during setup. PREADY follows one cycle after the capture.
-  assign capture = psel && open && !pending_q;
-  assign capture_offset = paddr;
+  // was closed during setup. Only the access type is decoded from PADDR here.
+  assign capture = psel && open && !check_q && !ready_q;
 
   // Expand byte strobes to a bit mask
   always_comb begin
@@ -495,18 +518,14 @@ module lmf_csr
     end
   end
 
-  // Decode the address and read the register
+  // Read the register of the captured offset
   always_comb begin
     read_word = '0;
-    capture_access = AccessRead;
-    case (capture_offset)
+    case (offset_q)
       RegId: read_word = IdValue;
       RegVersion: read_word = VersionValue;
       RegBuild: read_word = word_t'({Cfg.qos_en, Cfg.fwd_en, Cfg.coh_en});
-      RegCtrl: begin
-        read_word[0]   = quiesce_q;
-        capture_access = AccessControl;
-      end
+      RegCtrl: read_word[0] = quiesce_q;
       RegStatus: begin
         read_word[0] = idle;
         for (int subch = 0; subch < NumSubch; subch++) begin
@@ -516,40 +535,22 @@ module lmf_csr
       RegOccupancy0, RegOccupancy1: begin
         for (int class_index = 0; class_index < NumClasses; class_index++) begin
           read_word[class_index*LaneWidth+:7] =
-              class_occupancy[capture_offset == RegOccupancy1][class_index];
+              class_occupancy[offset_q == RegOccupancy1][class_index];
         end
       end
-      RegErrStatus: begin
-        read_word[NumErrBits-1:0] = err_status_q;
-        capture_access = AccessErrClear;
-      end
-      RegIrqEnable: begin
-        read_word[NumErrBits-1:0] = irq_enable_q;
-        capture_access = AccessIrqEnable;
-      end
+      RegErrStatus: read_word[NumErrBits-1:0] = err_status;
+      RegIrqEnable: read_word[NumErrBits-1:0] = irq_enable_q;
       RegErrInfo: begin
-        read_word[ErrSourceWidth-1:0] = err_source_q;
-        read_word[LaneWidth+:ErrKindWidth] = err_kind_q;
+        read_word[ErrSourceWidth-1:0] = err_source;
+        read_word[LaneWidth+:ErrKindWidth] = err_kind;
+        read_word[ErrOverflowBit] = err_overflow;
       end
-      RegErrAddrLo: read_word = err_addr_q[31:0];
-      RegErrAddrHi: read_word[AddrWidth-33:0] = err_addr_q[AddrWidth-1:32];
-      RegMapSel, RegMapBankGroupSel, RegMapColumn0, RegMapColumn1, RegAdmitReserve,
-          RegAdmitAlpha, RegAdmitRobLimit, RegAdmitBankQueue, RegAdmitWeight,
-          RegSchedWatermark, RegSchedTimeout, RegSchedBank, RegQosRtLevel, RegQosRate,
-          RegQosBurst, RegQosTick, RegQosLatency: begin
-        read_word = map_read(map_regs, capture_offset) | admit_read(admit_regs, capture_offset) |
-            sched_read(sched_regs, capture_offset) | port_read(port_regs, capture_offset) |
-            qos_read(qos_regs, capture_offset);
-        capture_access = AccessProtected;
-      end
+      RegErrAddrLo: read_word = err_addr[31:0];
+      RegErrAddrHi: read_word[AddrWidth-33:0] = err_addr[AddrWidth-1:32];
       default: begin
-        if (capture_offset[1:0] != 2'b00) begin
-          capture_access = AccessNone;
-        end else if (capture_offset >= RegMapBankGroupHash0 && capture_offset <= RegMapLast) begin
-          read_word = map_read(map_regs, capture_offset);
-          capture_access = AccessProtected;
-        end else if (capture_offset < RegQosReservedFirst || capture_offset > RegQosReservedLast) begin
-          capture_access = AccessNone;
+        if (access_q == AccessProtected) begin
+          read_word = map_read(map_regs, offset_q) | admit_read(admit_regs, offset_q) | sched_read(
+              sched_regs, offset_q) | port_read(port_regs, offset_q) | qos_read(qos_regs, offset_q);
         end
       end
     endcase
@@ -557,20 +558,22 @@ module lmf_csr
 
   // Check the groups as they would be after the write
   always_comb begin
-    candidate_word = merge_word(read_word, pwdata, capture_lane_mask);
-    candidate_legal = map_legal(map_write(map_regs, capture_offset, candidate_word)) &&
-        admit_legal(admit_write(admit_regs, capture_offset, candidate_word)) &&
-        sched_legal(sched_write(sched_regs, capture_offset, candidate_word));
-    capture_refused = pwrite && (capture_access == AccessProtected) &&
+    candidate_word = merge_word(read_word, write_data_q, lane_mask_q);
+    candidate_legal = map_legal(map_write(map_regs, offset_q, candidate_word)) &&
+        admit_legal(admit_write(admit_regs, offset_q, candidate_word)) &&
+        sched_legal(sched_write(sched_regs, offset_q, candidate_word));
+    check_refused = write_q && (access_q == AccessProtected) &&
         !(quiesce_q && idle && candidate_legal);
   end
 
-  // Register the transfer
+  // Register the transfer and its check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= 1'b0;
+      check_q <= 1'b0;
+      ready_q <= 1'b0;
       access_q <= AccessNone;
       offset_q <= '0;
+      write_q <= 1'b0;
       write_data_q <= '0;
       lane_mask_q <= '0;
       write_ok_q <= 1'b0;
@@ -578,19 +581,24 @@ module lmf_csr
       unmapped_q <= 1'b0;
       prdata_q <= '0;
     end else begin
-      pending_q  <= capture;
-      refused_q  <= 1'b0;
-      unmapped_q <= 1'b0;
-      write_ok_q <= 1'b0;
+      check_q <= capture;
+      ready_q <= check_q;
       if (capture) begin
-        access_q <= capture_access;
-        offset_q <= capture_offset;
+        access_q <= decode_access(paddr);
+        offset_q <= paddr;
+        write_q <= pwrite;
         write_data_q <= pwdata & capture_lane_mask;
         lane_mask_q <= capture_lane_mask;
-        write_ok_q <= pwrite && (capture_access != AccessNone) && !capture_refused;
-        refused_q <= capture_refused;
-        unmapped_q <= (capture_access == AccessNone);
-        prdata_q <= read_word;
+      end
+      if (check_q) begin
+        write_ok_q <= write_q && (access_q != AccessNone) && !check_refused;
+        refused_q  <= check_refused;
+        unmapped_q <= (access_q == AccessNone);
+        prdata_q   <= read_word;
+      end else if (ready_q) begin
+        write_ok_q <= 1'b0;
+        refused_q  <= 1'b0;
+        unmapped_q <= 1'b0;
       end
     end
   end
@@ -601,15 +609,15 @@ module lmf_csr
   logic protected_accept;
   logic [NumErrBits-1:0] err_clear;
 
-  assign apb_access = psel && penable && pending_q;
+  assign apb_access = psel && penable && ready_q;
   assign write_accept = apb_access && write_ok_q;
   assign protected_accept = write_accept && (access_q == AccessProtected);
   assign err_clear = (write_accept && access_q == AccessErrClear) ?
       write_data_q[NumErrBits-1:0] : '0;
 
-  assign pready = pending_q;
+  assign pready = ready_q;
   assign prdata = prdata_q;
-  assign pslverr = refused_q || unmapped_q;
+  assign pslverr = ready_q && (refused_q || unmapped_q);
 
   // Merge a protected write into its register
   word_t protected_old;
@@ -652,89 +660,36 @@ module lmf_csr
 
   assign quiesce = quiesce_q;
 
-  // Gather error events
-  logic [NumErrSources-1:0]                     event_valid;
-  logic [NumErrSources-1:0][  ErrKindWidth-1:0] event_kind;
-  logic [NumErrSources-1:0][ErrSourceWidth-1:0] event_source;
-  logic [NumErrSources-1:0][     AddrWidth-1:0] event_addr;
-  logic [   NumErrBits-1:0]                     err_set;
+  // Error status and capture
+  lmf_csr_err #(
+      .alloc_t (alloc_t),
+      .be_ret_t(be_ret_t)
+  ) u_err (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .error_valid          (error_valid),
+      .error_code           (error_code),
+      .error_addr           (error_addr),
+      .error_overflow       (error_overflow),
+      .alloc                (alloc),
+      .be_ret_valid         (be_ret_valid),
+      .be_ret               (be_ret),
+      .coh_credit_error     (coh_credit_error),
+      .coh_credit_error_line(coh_credit_error_line),
+      .coh_decode_error     (coh_decode_error),
+      .coh_decode_error_line(coh_decode_error_line),
+      .apb_error            (apb_access && (refused_q || unmapped_q)),
+      .apb_unmapped         (unmapped_q),
+      .apb_addr             (offset_q),
+      .err_clear            (err_clear),
+      .err_status           (err_status),
+      .err_source           (err_source),
+      .err_kind             (err_kind),
+      .err_overflow         (err_overflow),
+      .err_addr             (err_addr)
+  );
 
-  always_comb begin
-    for (int port = 0; port < NumAxiPorts; port++) begin
-      event_valid[port] = error_valid[port] && (error_code[port] != ErrNone) &&
-          (error_code[port] <= ErrCohDecode);
-      event_kind[port] = ErrKindWidth'(error_code[port] - ErrBurst);
-      event_source[port] = ErrSourceWidth'(port);
-      event_addr[port] = error_addr[port];
-    end
-
-    event_valid[ErrSourceReturn] = return_error;
-    event_kind[ErrSourceReturn] = ErrKindWidth'(ErrReturn - ErrBurst);
-    event_source[ErrSourceReturn] = SourceCodeBackEnd;
-    event_addr[ErrSourceReturn] = '0;
-
-    event_valid[ErrSourceCohCredit] = coh_credit_error;
-    event_kind[ErrSourceCohCredit] = ErrKindWidth'(ErrCohCredit - ErrBurst);
-    event_source[ErrSourceCohCredit] = SourceCodeCoh;
-    event_addr[ErrSourceCohCredit] = '0;
-
-    event_valid[ErrSourceCohDecode] = coh_decode_error;
-    event_kind[ErrSourceCohDecode] = ErrKindWidth'(ErrCohDecode - ErrBurst);
-    event_source[ErrSourceCohDecode] = SourceCodeCoh;
-    event_addr[ErrSourceCohDecode] = '0;
-
-    event_valid[ErrSourceApb] = apb_access && (refused_q || unmapped_q);
-    event_kind[ErrSourceApb] = unmapped_q ? ErrKindWidth'(ErrBitUnmapped) :
-        ErrKindWidth'(ErrBitRefused);
-    event_source[ErrSourceApb] = SourceCodeApb;
-    event_addr[ErrSourceApb] = AddrWidth'(offset_q);
-
-    err_set = '0;
-    for (int source = 0; source < NumErrSources; source++) begin
-      if (event_valid[source]) err_set[event_kind[source]] = 1'b1;
-    end
-  end
-
-  // Record the first error after the status was cleared
-  logic                      record_armed;
-  logic                      record_found;
-  logic [ErrSourceWidth-1:0] record_source;
-  logic [  ErrKindWidth-1:0] record_kind;
-  logic [     AddrWidth-1:0] record_addr;
-
-  always_comb begin
-    record_armed  = (err_status_q & ~err_clear) == '0;
-    record_found  = 1'b0;
-    record_source = '0;
-    record_kind   = '0;
-    record_addr   = '0;
-    for (int source = 0; source < NumErrSources; source++) begin
-      if (event_valid[source] && !record_found) begin
-        record_found  = 1'b1;
-        record_source = event_source[source];
-        record_kind   = event_kind[source];
-        record_addr   = event_addr[source];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_status_q <= '0;
-      err_source_q <= '0;
-      err_kind_q   <= '0;
-      err_addr_q   <= '0;
-    end else begin
-      err_status_q <= (err_status_q & ~err_clear) | err_set;
-      if (record_armed && record_found) begin
-        err_source_q <= record_source;
-        err_kind_q   <= record_kind;
-        err_addr_q   <= record_addr;
-      end
-    end
-  end
-
-  assign irq = |(err_status_q & irq_enable_q);
+  assign irq = |(err_status & irq_enable_q);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -791,12 +746,6 @@ module lmf_csr
 
   protected_always_legal :
   assert property (map_legal(map_regs) && admit_legal(admit_regs) && sched_legal(sched_regs));
-
-  // Error reports
-  for (genvar port = 0; port < NumAxiPorts; port++) begin : g_error_code_check
-    error_code_known :
-    assert property (error_valid[port] |-> error_code[port] inside {[ErrBurst : ErrCohDecode]});
-  end
 `endif
 
 endmodule

@@ -44,6 +44,7 @@ module lmf_rob
     output logic       [CohTagWidth-1:0] coh_line_tag,
     output line_data_t                   coh_line_data,
     output logic                         coh_line_error,
+    input  logic                         coh_line_hold,
 
     // Freed lines, up to two per bank per cycle
     output logic      [NumSubch-1:0][1:0] free_valid,
@@ -237,7 +238,7 @@ module lmf_rob
     end
   end
 
-  assign coh_request = |coh_ready_any;
+  assign coh_request = |coh_ready_any && !coh_line_hold;
   assign coh_bank    = coh_ready_any[1] && (coh_prefer_bank1 || !coh_ready_any[0]);
 
   // Share the four read ports

@@ -100,7 +100,9 @@ module lmf_top
   logic                                               coh_credits_home;
   logic                                               coh_busy;
   logic                                               coh_credit_error;
+  line_addr_t                                         coh_credit_error_line;
   logic                                               coh_decode_error;
+  line_addr_t                                         coh_decode_error_line;
 
   // Registers
   map_regs_t                                          map_regs;
@@ -115,10 +117,13 @@ module lmf_top
   logic        [NumAxiPorts-1:0]                      port_error_valid;
   error_e      [NumAxiPorts-1:0]                      port_error_code;
   logic        [NumAxiPorts-1:0][ AddrWidth-1:0]      port_error_addr;
-  logic                                               rob_error;
+  logic        [NumAxiPorts-1:0]                      port_error_overflow;
+  alloc_t      [   NumSubch-1:0]                      alloc;
 
   lmf_csr #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .alloc_t(alloc_t),
+      .be_ret_t(be_ret_t)
   ) u_csr (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -146,9 +151,14 @@ module lmf_top
       .error_valid(port_error_valid),
       .error_code(port_error_code),
       .error_addr(port_error_addr),
-      .return_error(rob_error),
+      .error_overflow(port_error_overflow),
+      .alloc(alloc),
+      .be_ret_valid(be_ret_valid & be_open),
+      .be_ret(be_ret),
       .coh_credit_error(coh_credit_error),
-      .coh_decode_error(coh_decode_error)
+      .coh_credit_error_line(coh_credit_error_line),
+      .coh_decode_error(coh_decode_error),
+      .coh_decode_error_line(coh_decode_error_line)
   );
 
   // AXI ports
@@ -169,7 +179,6 @@ module lmf_top
   rob_line_out_t [NumAxiPorts-1:0]               rline;
   logic          [NumAxiPorts-1:0]               rline_credit;
   logic          [NumAxiPorts-1:0]               port_busy;
-  alloc_t        [   NumSubch-1:0]               alloc;
 
   for (genvar port = 0; port < NumAxiPorts; port++) begin : g_port
     lmf_axi_port #(
@@ -226,7 +235,8 @@ module lmf_top
         .busy(port_busy[port]),
         .error_valid(port_error_valid[port]),
         .error_code(port_error_code[port]),
-        .error_addr(port_error_addr[port])
+        .error_addr(port_error_addr[port]),
+        .error_overflow(port_error_overflow[port])
     );
   end
 
@@ -295,6 +305,7 @@ module lmf_top
   logic       [CohTagWidth-1:0]                  coh_line_tag;
   line_data_t                                    coh_line_data;
   logic                                          coh_line_error;
+  logic                                          coh_line_hold;
 
   // Route port queues to subchannels
   always_comb begin
@@ -396,10 +407,14 @@ module lmf_top
       .coh_line_tag(coh_line_tag),
       .coh_line_data(coh_line_data),
       .coh_line_error(coh_line_error),
+      .coh_line_hold(coh_line_hold),
       .free_valid(rob_free_valid),
       .free_line(rob_free_line),
       .empty(rob_empty),
-      .error_valid(rob_error)
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The error capture finds the erring line itself from the return.
+      .error_valid()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Coherent port
@@ -445,10 +460,13 @@ module lmf_top
         .line_tag(coh_line_tag),
         .line_data(coh_line_data),
         .line_error(coh_line_error),
+        .line_hold(coh_line_hold),
         .credits_home(coh_credits_home),
         .busy(coh_busy),
         .credit_error(coh_credit_error),
-        .decode_error(coh_decode_error)
+        .credit_error_line(coh_credit_error_line),
+        .decode_error(coh_decode_error),
+        .decode_error_line(coh_decode_error_line)
     );
   end else begin : g_no_coh
     // Tie the absent port's outputs inactive and ignore its inputs
@@ -463,7 +481,10 @@ module lmf_top
     assign coh_credits_home = 1'b1;
     assign coh_busy = 1'b0;
     assign coh_credit_error = 1'b0;
+    assign coh_credit_error_line = '0;
     assign coh_decode_error = 1'b0;
+    assign coh_decode_error_line = '0;
+    assign coh_line_hold = 1'b0;
 
     /* verilator lint_off UNUSEDSIGNAL */
     // Inputs and results that only the coherent port reads.

@@ -31,6 +31,7 @@ rtl/lmf_qos_bucket.sv
 rtl/lmf_qos_share.sv
 rtl/lmf_qos_timer.sv
 rtl/lmf_qos.sv
+rtl/lmf_csr_err.sv
 rtl/lmf_csr.sv
 rtl/lmf_top.sv
 rtl/lmf_top_min.sv
