@@ -43,6 +43,7 @@ class coh_home;
   // Knobs
   int return_gap_percent = 20;
   int send_gap_percent = 0;
+  bit allow_return_errors = 0;
 
   // Requests not yet sent, and the outputs for the next edge
   coh_item_t queue[$];
@@ -336,7 +337,7 @@ class coh_home;
             ));
     end
     if (rsp.error) error_responses++;
-    if (rsp.error && !tags[tag].beyond) begin
+    if (rsp.error && !tags[tag].beyond && !(allow_return_errors && rsp.op == CohReadData)) begin
       error($sformatf(
             "coherent: tag %0d (line %0h) answered with the error flag", tag, tags[tag].item.line));
     end

@@ -8,11 +8,14 @@ class coh_errors_test extends coh_test_base;
     budget = 60000;
   endfunction
 
-  // ERR_STATUS gains the bit; a capture names the coherent port with address zero
-  task expect_error(lmf_env env, int kind, string what);
+  // ERR_STATUS gains the bit; a capture names the coherent port and the line
+  // of the first request, and every further error while one is held sets
+  // OVERFLOW
+  task expect_error(lmf_env env, int kind, line_addr_t line, string what, int count = 1);
     bit [31:0] status;
     bit [31:0] expected;
-    csr.note_error(kind, ErrSourceCoh, 0);
+    csr.note_error(kind, ErrSourceCoh, longint'(line) << LineOffsetWidth);
+    repeat (count - 1) csr.note_error(kind, ErrSourceCoh, 0);
     expected = csr.value[CsrErrStatus];
     env.wait_cycles(4);
     csr.read(env, CsrErrStatus, status);
@@ -42,6 +45,7 @@ class coh_errors_test extends coh_test_base;
     longint unsigned start = env.cycle();
     longint unsigned dropped_before = home.dropped;
     longint unsigned admissions_before = home.admissions;
+    line_addr_t line;
     env.backend[subch].latency_min = 400;
     env.backend[subch].latency_max = 500;
     for (int i = 0; i < home.credits_total; i++) home.read(line_in_subch(subch));
@@ -59,10 +63,11 @@ class coh_errors_test extends coh_test_base;
             ));
     end
     admissions_before = home.admissions;
-    home.push(op, line_in_subch(subch), random_data(), random_mask(), 1);
+    line = line_in_subch(subch);
+    home.push(op, line, random_data(), random_mask(), 1);
     env.wait_cycles(10);
     if (home.dropped != dropped_before + 1) error($sformatf("%s: request not sent", what));
-    expect_error(env, ErrStatusCohCredit, what);
+    expect_error(env, ErrStatusCohCredit, line, what);
     env.wait_cycles(20);
     if (home.admissions != admissions_before) begin
       error($sformatf("%s: a request without a credit was admitted", what));
@@ -72,12 +77,15 @@ class coh_errors_test extends coh_test_base;
     finish(env, 4000, what);
   endtask
 
-  // Requests beyond the capacity with credits: error responses and credits back
+  // Requests beyond the capacity with credits: error responses and credits back.
+  // The first request sent is the one a capture names.
   task beyond(lmf_env env, string what);
     longint unsigned errors_before = home.error_responses;
     longint unsigned admissions_before = home.admissions;
+    line_addr_t first = beyond_line(0);
+    home.read(first);
     for (int subch = 0; subch < NumSubch; subch++) begin
-      home.read(beyond_line(subch));
+      if (subch != 0) home.read(beyond_line(subch));
       home.write_full(beyond_line(subch), random_data());
       home.write_partial(beyond_line(subch), random_data(), random_mask());
     end
@@ -91,7 +99,7 @@ class coh_errors_test extends coh_test_base;
             "%s: %0d requests beyond capacity admitted", what, home.admissions - admissions_before
             ));
     end
-    expect_error(env, ErrStatusCohDecode, what);
+    expect_error(env, ErrStatusCohDecode, first, what, 3 * NumSubch);
   endtask
 
   virtual task coh_body(lmf_env env);

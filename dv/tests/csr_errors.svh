@@ -13,10 +13,9 @@ class csr_errors_test extends wr_test_base;
   endfunction
 
   // After an error event, ERR_STATUS gains its bit and, if it was all zero,
-  // ERR_INFO and ERR_ADDR take the event. The register page leaves the AXI
-  // address open, so the burst's and one alternative are accepted.
-  task expect_error(lmf_env env, int kind, int source, longint unsigned address,
-                    longint unsigned alternative, string what);
+  // ERR_INFO and ERR_ADDR take the event with the address the register page
+  // gives for its kind. Otherwise ERR_INFO.OVERFLOW is set.
+  task expect_error(lmf_env env, int kind, int source, longint unsigned address, string what);
     bit [31:0] status;
     bit [31:0] info;
     bit [31:0] low;
@@ -43,15 +42,15 @@ class csr_errors_test extends wr_test_base;
         error($sformatf("%s: ERR_INFO %08h, expected kind %0d source %0d", what, info, kind, source
               ));
       end
-      if (seen != address && seen != alternative) begin
-        error($sformatf(
-              "%s: ERR_ADDR %010h, expected %010h or %010h", what, seen, address, alternative));
+      if (seen != address) begin
+        error($sformatf("%s: ERR_ADDR %010h, expected %010h", what, seen, address));
       end
       csr.note_error(kind, source, seen);
     end else begin
-      csr.note_error(kind, source, 0);
+      csr.note_error(kind, source, address);
       csr.check(env, CsrErrInfo, what);
       csr.check(env, CsrErrAddrLo, what);
+      csr.check(env, CsrErrAddrHi, what);
     end
     $display("[%0d] %s: ERR_STATUS %08h ERR_INFO %08h ERR_ADDR %010h", env.cycle(), what, status,
              info, seen);
@@ -141,6 +140,7 @@ class csr_errors_test extends wr_test_base;
     longint unsigned admissions_before;
     longint unsigned dropped_before;
     longint unsigned errors_before;
+    line_addr_t line;
     string what;
 
     wait_home(env, 500, {name, " coherent credits at the start"});
@@ -168,10 +168,11 @@ class csr_errors_test extends wr_test_base;
     end
     admissions_before = home.admissions;
     dropped_before = home.dropped;
-    home.push(CohReadLine, coherent_line(subch, 0), '0, '0, 1);
+    line = coherent_line(subch, 0);
+    home.push(CohReadLine, line, '0, '0, 1);
     env.wait_cycles(10);
     if (home.dropped != dropped_before + 1) error($sformatf("%s: request not sent", what));
-    expect_error(env, ErrStatusCohCredit, ErrSourceCoh, 0, 0, what);
+    expect_error(env, ErrStatusCohCredit, ErrSourceCoh, longint'(line) << LineOffsetWidth, what);
     if (home.admissions != admissions_before) begin
       error($sformatf("%s: a request without a credit was admitted", what));
     end
@@ -200,7 +201,7 @@ class csr_errors_test extends wr_test_base;
             ));
     end
     if (home.admissions != admissions_before) error($sformatf("%s: a request was admitted", what));
-    expect_error(env, ErrStatusCohDecode, ErrSourceCoh, 0, 0, what);
+    expect_error(env, ErrStatusCohDecode, ErrSourceCoh, 0, what);
     clear(env, 32'h1 << ErrStatusCohCredit, "COH_CREDIT cleared, COH_DECODE kept");
     csr.check(env, CsrErrInfo, "with COH_DECODE still set");
     clear(env, 32'hff, "coherent errors cleared");
@@ -208,10 +209,11 @@ class csr_errors_test extends wr_test_base;
     // A capacity error alone is captured
     what = "coherent partial write beyond capacity";
     csr.write(env, CsrIrqEnable, 32'hff);
-    home.write_partial(coherent_line(subch, 1), gen.random_data(),
+    line = coherent_line(subch, 1);
+    home.write_partial(line, gen.random_data(),
                        line_mask_t'({$urandom, $urandom}) | line_mask_t'(1));
     wait_home(env, 2000, what);
-    expect_error(env, ErrStatusCohDecode, ErrSourceCoh, 0, 0, what);
+    expect_error(env, ErrStatusCohDecode, ErrSourceCoh, longint'(line) << LineOffsetWidth, what);
     clear(env, 32'hff, "coherent errors cleared");
   endtask
 
@@ -229,7 +231,7 @@ class csr_errors_test extends wr_test_base;
       b.delay = 0;
       env.master[port].read(b);
       drain(env, 2000, {name, " FIXED read"});
-      expect_error(env, ErrStatusBurst, port, b.addr, b.addr & ~64'h3f, {where, " FIXED read"});
+      expect_error(env, ErrStatusBurst, port, b.addr, {where, " FIXED read"});
       clear(env, 32'h1 << ErrStatusBurst, "BURST cleared");
       b = gen.random_write();
       b.burst = BurstWrap;
@@ -239,7 +241,7 @@ class csr_errors_test extends wr_test_base;
       gen.fill(b, 1);
       send_write(env, port, b, 0);
       drain(env, 2000, {name, " WRAP write"});
-      expect_error(env, ErrStatusBurst, port, b.addr, b.addr, {where, " WRAP LEN 3 write"});
+      expect_error(env, ErrStatusBurst, port, b.addr, {where, " WRAP LEN 3 write"});
 
       // Lines beyond the capacity, while BURST is still set: DECODE, no capture
       enable_for(env, port, ErrStatusDecode);
@@ -247,7 +249,7 @@ class csr_errors_test extends wr_test_base;
       b.delay = 0;
       env.master[port].read(b);
       drain(env, 2000, {name, " read beyond capacity"});
-      expect_error(env, ErrStatusDecode, port, b.addr, b.addr, {where, " read beyond capacity"});
+      expect_error(env, ErrStatusDecode, port, b.addr, {where, " read beyond capacity"});
       clear(env, 32'h1 << ErrStatusBurst, "BURST cleared, DECODE kept");
       csr.check(env, CsrErrInfo, "with DECODE still set");
       clear(env, 32'h1 << ErrStatusDecode, "DECODE cleared");
@@ -256,11 +258,12 @@ class csr_errors_test extends wr_test_base;
       gen.fill(b, 1);
       send_write(env, port, b, 0);
       drain(env, 2000, {name, " write beyond capacity"});
-      expect_error(env, ErrStatusDecode, port, b.addr, b.addr, {where, " write beyond capacity"});
+      expect_error(env, ErrStatusDecode, port, b.addr, {where, " write beyond capacity"});
       clear(env, 32'hff, "all cleared");
 
       // WLAST early, then missing. The lines are 4-aligned so that no burst
-      // crosses a 4 KB page and sets BURST as well.
+      // crosses a 4 KB page and sets BURST as well. The capture names the line
+      // request that holds the first wrong beat (beat 1, then beat LEN).
       enable_for(env, port, ErrStatusWlast);
       b = gen.single_line(gen.random_line() & ~longint'(3));
       b.len = 3;
@@ -268,7 +271,7 @@ class csr_errors_test extends wr_test_base;
       gen.fill(b, 1);
       send_write(env, port, b, 0, 0, 1);
       drain(env, 2000, {name, " early WLAST"});
-      expect_error(env, ErrStatusWlast, port, b.addr, 0, {where, " early WLAST"});
+      expect_error(env, ErrStatusWlast, port, b.addr + 64, {where, " early WLAST"});
       clear(env, 32'hff, "WLAST cleared");
       b = gen.single_line(gen.random_line() & ~longint'(3));
       b.len = 2;
@@ -276,7 +279,7 @@ class csr_errors_test extends wr_test_base;
       gen.fill(b, 0);
       send_write(env, port, b, 0, 0, 7);
       drain(env, 2000, {name, " missing WLAST"});
-      expect_error(env, ErrStatusWlast, port, b.addr, 0, {where, " missing WLAST"});
+      expect_error(env, ErrStatusWlast, port, b.addr + 128, {where, " missing WLAST"});
       clear(env, 32'hff, "WLAST cleared");
     end
 
@@ -288,9 +291,9 @@ class csr_errors_test extends wr_test_base;
       b.delay = 0;
       env.master[1].read(b);
       drain(env, 2000, {name, " return error"});
+      foreach (env.backend[subch]) env.backend[subch].error_percent = 0;
+      expect_error(env, ErrStatusReturn, ErrSourceBackEnd, b.addr, "back-end return error");
     end
-    foreach (env.backend[subch]) env.backend[subch].error_percent = 0;
-    expect_error(env, ErrStatusReturn, ErrSourceBackEnd, 0, 0, "back-end return error");
     clear(env, 32'hff, "RETURN cleared");
 
     // APB errors go through the shadow's own capture

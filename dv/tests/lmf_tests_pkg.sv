@@ -27,10 +27,12 @@ package lmf_tests_pkg;
   `include "wr_reset.svh"
   `include "wr_forward_burst.svh"
   `include "wr_starve_pinned.svh"
+  `include "wr_strobe_lanes.svh"
   `include "csr_regs.svh"
   `include "csr_refuse.svh"
   `include "csr_errors.svh"
   `include "csr_reset.svh"
+  `include "err_capture.svh"
   `include "quiesce_remap.svh"
   `include "quiesce_wdata.svh"
   `include "coh_base.svh"
@@ -41,6 +43,7 @@ package lmf_tests_pkg;
   `include "coh_quiesce.svh"
   `include "coh_errors.svh"
   `include "coh_reset.svh"
+  `include "coh_ack_bound.svh"
   `include "bw_share.svh"
   `include "dt_sweep.svh"
   `include "row_hits.svh"
@@ -155,6 +158,10 @@ package lmf_tests_pkg;
         wr_starve_pinned_test test = new();
         return test;
       end
+      "wr_strobe_lanes": begin
+        wr_strobe_lanes_test test = new();
+        return test;
+      end
       "csr_regs": begin
         csr_regs_test test = new();
         return test;
@@ -169,6 +176,10 @@ package lmf_tests_pkg;
       end
       "csr_reset": begin
         csr_reset_test test = new();
+        return test;
+      end
+      "err_capture": begin
+        err_capture_test test = new();
         return test;
       end
       "quiesce_remap": begin
@@ -205,6 +216,10 @@ package lmf_tests_pkg;
       end
       "coh_reset": begin
         coh_reset_test test = new();
+        return test;
+      end
+      "coh_ack_bound": begin
+        coh_ack_bound_test test = new();
         return test;
       end
       "bw_share": begin

@@ -18,6 +18,7 @@ localparam int CsrIrqEnable = 12'h024;
 localparam int CsrErrInfo = 12'h028;
 localparam int CsrErrAddrLo = 12'h02C;
 localparam int CsrErrAddrHi = 12'h030;
+localparam bit [31:0] ErrInfoOverflow = 32'h0001_0000;
 
 class write_gen extends read_gen;
   int partial_percent = 50;
@@ -519,7 +520,7 @@ class csr_map;
     this.build_min = build_min;
     coh_built = !build_min;
     add(12'h000, "ID", AccessRo, 32'h4C4D4645, 0);
-    add(12'h004, "VERSION", AccessRo, 32'h00010000, 0);
+    add(12'h004, "VERSION", AccessRo, 32'h00010001, 0);
     add(12'h008, "BUILD", AccessRo, build_min ? 32'h0 : 32'h7, 0);
     add(12'h010, "CTRL", AccessRw, 32'h0, 32'h1);
     add(12'h014, "STATUS", AccessLive, 32'h0, 0);
@@ -634,12 +635,15 @@ class csr_map;
     return "";
   endfunction
 
-  // Record an error the way ERR_STATUS, ERR_INFO and ERR_ADDR capture it
+  // Record an error the way ERR_STATUS, ERR_INFO and ERR_ADDR capture it. An
+  // error while a capture is held sets ERR_INFO.OVERFLOW.
   function void note_error(int kind, int source, longint unsigned addr);
     if (value[12'h020] == 0) begin
       value[12'h028] = (kind << 8) | source;
       value[12'h02C] = addr[31:0];
       value[12'h030] = 32'(addr[39:32]);
+    end else begin
+      value[12'h028] |= ErrInfoOverflow;
     end
     value[12'h020] |= 32'd1 << kind;
   endfunction
