@@ -202,6 +202,18 @@ different IDs can be returned in any order and can interleave, at line request
 boundaries only: the beats of one line request are never split by another
 burst's beats.
 
+Write strobes
+~~~~~~~~~~~~~
+
+A W beat writes only the bytes of its own lanes, whatever WSTRB holds outside
+them. The lanes of a beat run from the beat's address to the end of its
+SIZE-aligned container within the line. The first beat of an unaligned burst
+therefore starts at the burst address, every later beat covers its whole
+container, and the beats of a WRAP burst follow the wrap. Within the lanes, a
+byte whose strobe is low keeps its old value. For example, a beat of SIZE 8
+bytes at address 0x1C writes at most bytes 0x1C to 0x1F of its line, and the
+next beat of that INCR burst writes at most bytes 0x20 to 0x27.
+
 Write responses
 ~~~~~~~~~~~~~~~
 

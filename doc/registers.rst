@@ -14,17 +14,18 @@ place, not shifted down).
 APB transfers
 -------------
 
-Once the block is open, a transfer completes with no wait states: PREADY is
-high in the first cycle of the access phase. PREADY is low in reset and until
-the block opens (interface specification, Clock and reset). A transfer that is
-already in its access phase when the block opens completes one cycle later.
+Once the block is open, every transfer has one wait state: PREADY is high in
+the second cycle of the access phase. PREADY is low in reset and until the
+block opens (interface specification, Clock and reset). A transfer that is
+already in its access phase when the block opens completes two cycles later.
 
-The block decodes the address and checks a write when it captures the
-transfer, which is in the setup phase. A read returns the register contents of
-that cycle, and STATUS.IDLE is sampled in that cycle for the refusal rule
-below. A write takes effect at the clock edge that ends the access phase, so
-the next transfer already sees the new value, and the programmed outputs to
-the other units change at that edge.
+The block captures the transfer in its setup phase and decodes there only
+which kind of register PADDR selects. It reads the register and checks a
+write in the first cycle of the access phase, so a read returns the register
+contents of that cycle, and STATUS.IDLE is sampled in that cycle for the
+refusal rule below. A write takes effect at the clock edge that ends the
+access phase, so the next transfer already sees the new value, and the
+programmed outputs to the other units change at that edge.
 
 PSTRB is honoured on writes. A byte lane whose strobe is low keeps its old
 value. PPROT is ignored, so every register can be reached with every
