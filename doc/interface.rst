@@ -377,7 +377,7 @@ ROB limits and bank cap
 Each AXI port p may hold at most ``rob_limit[p]`` ROB lines in each half of the
 ROB. In the default build 16 lines of each half are kept for coherent reads, so
 the limits sum to at most 48; in the min build to at most 64. An AXI request is
-not admitted while its bank already holds ``bank_queue_max`` (reset 16) AXI
+not admitted while its bank already holds ``bank_queue_max`` (reset 4) AXI
 entries of the subchannel.
 
 Arbitration
@@ -438,6 +438,71 @@ forwards.
 The picked command is sent with ``urgent`` set when the pick came from the
 urgent tier, and ``last_to_bank`` set when no other entry of the subchannel
 waits for that bank.
+
+Coherent wait
+~~~~~~~~~~~~~
+
+A coherent request is picked within 256 cycles of its admission when the
+following hold in its subchannel:
+
+- At most Q = 4 coherent requests wait for any one bank.
+- The refresh period is longer than 256 cycles, so at most one refresh of the
+  bank's rank falls in the wait.
+- ``wait_limit`` is at least 256 and the QoS latency limits are off (both as
+  at reset).
+
+This covers a bank that the AXI ports keep saturated with row hits while the
+home node keeps 16 reads outstanding per subchannel, 4 of them to other rows
+of that bank and 12 to other banks. The bound is worked out for a request C
+to the saturated bank, with the bank timing of the test plan's back-end model.
+There, a command holds its bank against the next pick for t_miss = 16 cycles
+on a row miss and t_hit = 8 cycles on a row hit (the busy time of 4 cycles,
+the row-miss time of 8, and 4 cycles from the pick through the command and
+the bank event until the bank counter is clear). A refresh holds the bank for
+t_RFC = 120 cycles.
+
+Non-urgent AXI entries never go ahead of C, because the coherent tier is above
+the row-hit and rest tiers and C is eligible whenever its bank is ready.
+Younger coherent requests wait behind C, because the coherent tier is picked
+oldest first. An AXI entry admitted after C can go ahead of C only by turning
+urgent, and it cannot do so in time. It would need ``wait_limit`` cycles of
+waiting, or ``starve_threshold`` bypasses by picks of younger entries of its
+bank, and the only entries picked from the bank before C are older than it.
+What can delay C is therefore:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Cycles
+   * - The command in progress on the bank when C is admitted
+     - t_miss = 16
+   * - One refresh
+     - t_RFC = 120
+   * - The older coherent requests to the bank, each to another row
+     - (Q - 1) x t_miss = 48
+   * - The AXI entries of the bank when C is admitted (at most
+       ``bank_queue_max`` = 4), each urgent at worst. Only the one after each
+       coherent request is a row miss.
+     - 3 x t_miss + 1 x t_hit = 56
+   * - Picks of older coherent requests to other banks in cycles where C
+       could be picked, one cycle each
+     - 16 - Q = 12
+   * - Total
+     - 252
+
+In general the bound is t_RFC + Q x t_miss + m x t_miss + (A - m) x t_hit +
+16 - Q cycles, with A = ``bank_queue_max`` and m the smaller of A and Q - 1.
+The reset value of ``bank_queue_max`` (4) is chosen for it, because with 16
+the bound would be 348 cycles. Note that the bound grows by 8 cycles for each
+cycle added to t_miss and t_hit, so a change in the pick pipeline or the
+back-end timing needs it worked again.
+
+The bound does not hold when more coherent requests wait for one bank. With
+all 16 coherent requests of a subchannel on other rows of one bank, the 15
+ahead of the last one need about 12 cycles of bank time each (busy and
+row-miss time), and together with one refresh that is 300 cycles, above the
+target for any scheduler.
 
 Back-end interface
 ------------------

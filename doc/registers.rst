@@ -74,7 +74,7 @@ Offset       Name                Access  Reset                  Contents
 0x144        ADM_ALPHA           P       0x00000100             Class alpha exponents
 0x148        ADM_ROB_LIMIT       P       0x00101010 /           ROB lines per port and bank
                                          0x00161515
-0x14C        ADM_BANK_QUEUE      P       0x00000010             AXI entries per bank
+0x14C        ADM_BANK_QUEUE      P       0x00000004             AXI entries per bank
 0x150        ADM_WEIGHT          P       0x00010101             Arbitration weight per port
 0x160        SCH_WATERMARK       P       0x00080820             Write-mode watermarks and batch
 0x164        SCH_TIMEOUT         P       0x02000080             Mode timeout and wait limit

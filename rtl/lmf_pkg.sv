@@ -408,7 +408,7 @@ package lmf_pkg;
     regs.rob_limit[0] = cfg.coh_en ? 7'd16 : 7'd21;
     regs.rob_limit[1] = cfg.coh_en ? 7'd16 : 7'd21;
     regs.rob_limit[2] = cfg.coh_en ? 7'd16 : 7'd22;
-    regs.bank_queue_max = 6'd16;
+    regs.bank_queue_max = 6'd4;
     regs.weight = '{default: 4'd1};
     return regs;
   endfunction

@@ -350,7 +350,7 @@ void lmf_model_init(int build_min, int seed) {
   for (int p = 0; p < LMF_PORTS; p++) lmf_state.rt_level[p] = 12;
   lmf_state.bank_gap = 4;
   lmf_state.starve_threshold = 16;
-  lmf_state.bank_queue_max = 16;
+  lmf_state.bank_queue_max = 4;
   if (!lmf_state.quiet)
     printf("lmf_model: %s build, seed %d\n", build_min ? "min" : "default", seed);
 }
