@@ -354,7 +354,8 @@ SOURCE  Origin         Kind        Captured address
 0 to 2  AXI port n     DECODE      Address of the first beat of the first line
                                    request of the burst that is beyond capacity
 0 to 2  AXI port n     WLAST       Address of the first beat of the line request
-                                   that holds the beat with the wrong WLAST
+                                   that holds the first beat of the burst with a
+                                   wrong WLAST
 3       Coherent port  COH_CREDIT  Line address of the request, or zero for a
                                    credit returned without one held
 3       Coherent port  COH_DECODE  Line address of the request

@@ -84,6 +84,7 @@ module lmf_rob_tb #(
       .coh_line_tag     (coh_line_tag),
       .coh_line_data    (coh_line_data),
       .coh_line_error   (coh_line_error),
+      .coh_line_hold    (1'b0),
       .free_valid       (free_valid),
       .free_line        (free_line),
       .empty            (empty),
