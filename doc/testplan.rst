@@ -279,6 +279,9 @@ wr_starve_pinned   A write without data while 48 row hits      Hits finish durin
                    pass it; a full write polled with four      write is picked within 1500 cycles
                    reads outstanding while row hits pass it    (design review finding 4, second review
                                                                case 3)
+wr_strobe_lanes    80 narrow INCR bursts from any byte and     Each line read back holds only the bytes
+                   narrow WRAP bursts, WSTRB set on every      of the beats' own lanes
+                   lane outside each beat's lanes
 =================  ==========================================  ==========================================
 
 The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row
@@ -325,11 +328,16 @@ csr_reset          Registers programmed, traffic running,        The opening rea
                    reset for 1 to 10 cycles with an APB read,    a protected write is refused, every
                    then a protected write, and AR and AW on      register at its reset value, traffic
                    every port waiting as the block opens         answered
+err_capture        On every port an early WLAST, a missing       ERR_ADDR of each kind as the register
+                   WLAST and two back-end return errors, each    page gives it, OVERFLOW set by the second
+                   second error while the first is held; two     error and clear after the next capture
+                   coherent requests beyond capacity and a
+                   coherent read with a return error
 =================  ============================================  ==========================================
 
-The register page leaves open which address an AXI port reports with an
-error. ``csr_errors`` accepts the burst address or the line address for a
-FIXED read, and the burst address or zero for a WLAST error.
+``csr_errors`` and ``err_capture`` expect the address that the register page
+gives for each error kind, and OVERFLOW for every error that arrives while a
+capture is held.
 
 ``csr_errors`` checks ``irq`` after every error, enable change and clear, and
 drives the coherent credit and capacity errors through the home-node model in
@@ -412,8 +420,8 @@ coh_quiesce    QUIESCE with an idle home node holding 32    IDLE within 64 cycle
 coh_errors     A ReadLine, WriteFull and WritePartial       Request dropped and never admitted;
                without a credit once the 16 credits of a    COH_CREDIT and COH_DECODE set, ERR_INFO
                subchannel are held by slow reads; a         source 3 with the kind of the first error,
-               ReadLine, WriteFull and WritePartial         ERR_ADDR zero, capture kept while a bit
-               beyond capacity on each subchannel, twice;   stays set; error responses without
+               ReadLine, WriteFull and WritePartial         ERR_ADDR its line, OVERFLOW for the later
+               beyond capacity on each subchannel, twice;   ones; error responses without
                IRQ_ENABLE changed between them              admission and every credit back; ``irq``
                                                             follows ERR_STATUS and IRQ_ENABLE
 coh_reset      Four resets of 1 to 12 cycles, 60 to 400     No old response delivered, no credit kept
@@ -421,6 +429,10 @@ coh_reset      Four resets of 1 to 12 cycles, 60 to 400     No old response deli
                requests and AXI traffic; read latency 20    cycle after the first grant, traffic after
                to 150 cycles; four requests queued for      the reset answered and every credit back
                the reopening
+coh_ack_bound  The home node sends whenever it holds a      The WriteAck bound of the interface
+               credit, 2% WriteFull and the rest ReadLine   specification in every cycle; at least
+               to random lines, for 12,000 cycles; read     200 WriteAcks and 1,000 cycles of ReadData
+               latency 4 to 6 cycles                        while a WriteAck is owed
 =============  ===========================================  ==========================================
 
 ``coh_starve`` sets a refresh period of 1,400 cycles and a blackout of 120
