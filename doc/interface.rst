@@ -494,7 +494,10 @@ What can delay C is therefore:
 In general the bound is t_RFC + Q x t_miss + m x t_miss + (A - m) x t_hit +
 16 - Q cycles, with A = ``bank_queue_max`` and m the smaller of A and Q - 1.
 The reset value of ``bank_queue_max`` (4) is chosen for it, because with 16
-the bound would be 348 cycles. Note that the bound grows by 8 cycles for each
+the bound would be 348 cycles. The low cap has a cost: four writes of one
+port that wait for their W data fill their bank's cap, and every port's
+requests to that bank then wait for that data. You can raise the cap where
+the coherent bound is not needed. Note that the bound grows by 8 cycles for each
 cycle added to t_miss and t_hit, so a change in the pick pipeline or the
 back-end timing needs it worked again.
 

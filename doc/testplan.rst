@@ -260,7 +260,8 @@ wr_drain_urgent    A read of a closed row passed by 40 row     The read is picke
                    cycles after it
 wr_data_stall      Six writes on one port with W held for 600  All other reads and writes finish inside
                    to 1500 cycles, reads and writes on other   the stall
-                   lines from every port
+                   lines from every port; AXI bank cap raised
+                   to 16
 wr_reset           Reset for 1 to 12 cycles with writes in     Traffic after the reset answered and read
                    flight and three writes waiting for data,   back exactly; at least one AW accepted in
                    then a write and a read per port offered    the first cycle the ports are open

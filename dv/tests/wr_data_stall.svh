@@ -16,6 +16,15 @@ class wr_data_stall_test extends wr_test_base;
   // accepted and admitted. Reads and the other ports' writes, all on other
   // lines, must finish while it is stopped.
   virtual task body(lmf_env env);
+    bit reached;
+
+    // Raise the AXI bank cap to 16. At the reset value of 4 the held writes of
+    // a hot page fill their bank's cap, and admission then holds every port's
+    // requests to that bank until the data comes, as the cap intends.
+    quiesce_and_idle(env, csr, 2000, {name, " quiesce"}, reached);
+    csr.write(env, 12'h14C, 32'd16);
+    csr.write(env, CsrCtrl, 32'h0);
+
     gen.make_hot_pages(2);
     for (int round = 0; round < rounds; round++) begin
       int stalled = round % NumAxiPorts;
