@@ -309,7 +309,7 @@ module lmf_coh_port
       .pending      (rsp_pending)
   );
 
-  // Report errors with the request's line; a bad credit return has none
+  // Report errors with the request's line, zero for a bad credit return
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_error <= 1'b0;

@@ -9,7 +9,7 @@ module lmf_coh_rsp
     input logic clk,
     input logic rst_n,
 
-    // Read data from the ROB, taken in its cycle; a hold stops the next line
+    // Read data from the ROB, taken in its cycle, and a hold for the next line
     input  logic                         line_valid,
     input  logic       [CohTagWidth-1:0] line_tag,
     input  line_data_t                   line_data,

@@ -487,7 +487,7 @@ module lmf_csr
   logic                         err_overflow;
   logic    [     AddrWidth-1:0] err_addr;
 
-  // APB transfer: captured, checked in the first access cycle, completed in the second
+  // APB transfer stages
   logic                         check_q;
   logic                         ready_q;
   access_e                      access_q;
