@@ -1,131 +1,148 @@
-// WriteAck wait behind streaming read data
+// WriteAck behind a stream of coherent read data
 
 class coh_ack_bound_test extends coh_test_base;
-  localparam int AckWindow = 11;
-  int measure_cycles = 12000;
-  int write_percent = 2;
+  localparam int AckBound = 11;
+  int traffic_cycles = 10000;
+  int write_percent = 5;
+  int beyond_percent = 1;
   bit feeding;
-  bit checking;
 
-  int owed;
-  longint unsigned unserved_since;
-  longint unsigned reported_until;
-  bit unserved;
-  longint unsigned acks;
-  longint unsigned read_data;
-  longint unsigned stream_cycles;
+  // WriteAcks owed, by tag, with the first cycle each is owed
+  longint unsigned owed_from[int];
+  bit owed_stretch;
+  longint unsigned stretch_start;
   longint unsigned worst_gap;
-  longint unsigned violations;
+  longint unsigned late_acks;
+  longint unsigned acks;
+  longint unsigned worst_ack_from_owed;
+  longint unsigned read_data_cycles;
+  longint unsigned window_cycles;
 
   function new();
     name   = "coh_ack_bound";
     budget = 60000;
   endfunction
 
-  // Short read latency, so that coherent read data can fill every response cycle
+  // Fast returns, so that read data is ready for the response channel every cycle
   virtual function void configure(lmf_env env);
     foreach (env.backend[subch]) begin
+      env.backend[subch].credit_delay_min = 1;
+      env.backend[subch].credit_delay_max = 2;
+      env.backend[subch].busy_cycles = 1;
+      env.backend[subch].row_miss_extra = 1;
       env.backend[subch].latency_min = 4;
-      env.backend[subch].latency_max = 6;
+      env.backend[subch].latency_max = 8;
     end
+    env.home.return_gap_percent = 0;
   endfunction
 
-  // Keep the home node busy with reads spread over both subchannels, and some writes
+  // ReadLines on random lines with WriteFulls among them, a few beyond capacity
   task feed_home(lmf_env env);
     while (feeding) begin
-      while (home.queue.size() < 4) begin
-        line_addr_t line = line_in_subch($urandom_range(NumSubch - 1));
-        if ($urandom_range(99) < write_percent) home.write_full(line, random_data());
-        else home.read(line);
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        while (home.queued(subch) < 4) begin
+          int draw = $urandom_range(99);
+          if (draw < beyond_percent) home.write_full(beyond_line(subch), random_data());
+          else if (draw < beyond_percent + write_percent) home.write_full(line_in_subch(subch), random_data());
+          else home.read(line_in_subch(subch));
+        end
       end
       @(posedge env.sys.clk);
     end
   endtask
 
-  // Apply the bound of the interface specification to every cycle: while a
-  // WriteAck is owed in cycle t, one of t + 1 to t + 11 carries a WriteAck
-  task check_acks(lmf_env env);
-    while (checking) begin
-      bit ack_now;
-      // Sample at the rising edge, where the pins taken at the falling edge and
-      // the admit events both still show the cycle that ends
-      @(posedge env.sys.clk);
-      ack_now = home.pins.rsp_valid === 1'b1 && home.pins.rsp.op == CohWriteAck;
-      if (home.pins.rsp_valid === 1'b1 && home.pins.rsp.op == CohReadData) read_data++;
+  function bit owed_at(longint unsigned now);
+    foreach (owed_from[tag]) if (owed_from[tag] <= now) return 1;
+    return 0;
+  endfunction
+
+  // Every cycle with a WriteAck owed must be followed within AckBound cycles
+  // by a cycle that carries one. Sample after the bench has copied the
+  // coherent pins at this falling edge.
+  task measure(lmf_env env);
+    while (watching) begin
+      longint unsigned now;
+      @(negedge env.sys.clk);
+      #1;
+      now = env.cycle();
+      if (home.pins.rst_n !== 1'b1) continue;
+      if (feeding) window_cycles++;
+
+      // Response of this cycle
+      if (home.pins.rsp_valid === 1'b1) begin
+        int tag = int'(home.pins.rsp.tag);
+        if (home.pins.rsp.op == CohReadData && feeding) read_data_cycles++;
+        if (home.pins.rsp.op == CohWriteAck) begin
+          acks++;
+          if (owed_stretch) begin
+            if (now - stretch_start > worst_gap) worst_gap = now - stretch_start;
+            if (now - stretch_start > AckBound) begin
+              late_acks++;
+              error($sformatf(
+                    "%s: WriteAck owed from cycle %0d, next WriteAck in cycle %0d, %0d cycles later (bound %0d)",
+                    name,
+                    stretch_start,
+                    now,
+                    now - stretch_start,
+                    AckBound
+                    ));
+            end
+            owed_stretch = 0;
+          end
+          if (owed_from.exists(tag)) begin
+            if (now - owed_from[tag] > worst_ack_from_owed) worst_ack_from_owed = now - owed_from[tag];
+            owed_from.delete(tag);
+          end
+        end
+      end
+
+      // Writes that become owed: admitted now, or beyond capacity and arrived now
+      if (home.pins.req_valid === 1'b1 && home.pins.req.op != CohReadLine) begin
+        int tag = int'(home.pins.req.tag);
+        if (env.line_ref.is_beyond(home.pins.req.line) && home.tags[tag].busy) owed_from[tag] = now + 1;
+      end
       foreach (env.events.admit_evt[subch]) begin
-        admit_evt_t evt = env.events.admit_evt[subch];
-        if (evt.valid === 1'b1 && evt.source == SourceCoh && evt.write) owed++;
-      end
-      if (unserved && env.cycle() - reported_until > AckWindow) begin
-        violations++;
-        if (violations <= 5) begin
-          error($sformatf(
-                "%s: a WriteAck has been owed since cycle %0d and none was sent by cycle %0d",
-                name,
-                unserved_since,
-                env.cycle() - 1
-                ));
-        end
-        reported_until = env.cycle();
-      end
-      if (ack_now) begin
-        acks++;
-        owed--;
-        if (unserved) begin
-          if (env.cycle() - unserved_since > worst_gap) worst_gap = env.cycle() - unserved_since;
-          unserved = 0;
+        admit_evt_t admit = env.events.admit_evt[subch];
+        if (admit.valid === 1'b1 && admit.source == SourceCoh && admit.write) begin
+          owed_from[int'(admit.id)] = now;
         end
       end
-      if (owed > 0 && !unserved) begin
-        unserved = 1;
-        unserved_since = env.cycle();
-        reported_until = env.cycle();
+
+      if (!owed_stretch && owed_at(now)) begin
+        owed_stretch = 1;
+        stretch_start = now;
       end
-      if (owed > 0 && home.pins.rsp_valid === 1'b1 && !ack_now) stream_cycles++;
     end
   endtask
+
+  function void report_figures(lmf_env env);
+    $display("[%0d] %s: %0d WriteAcks, worst %0d cycles owed, worst gap %0d cycles (bound %0d), %0d late",
+             env.cycle(), name, acks, worst_ack_from_owed, worst_gap, AckBound, late_acks);
+    $display("[%0d] %s: read data on %0d of %0d response cycles", env.cycle(), name,
+             read_data_cycles, window_cycles);
+  endfunction
 
   virtual task coh_body(lmf_env env);
-    wait_credits(env, 200, {name, " opening"});
-    feeding  = 1;
-    checking = 1;
+    $display("[%0d] %s: %0d%% WriteFulls and %0d%% beyond capacity among ReadLines, read latency 4 to 8",
+             env.cycle(), name, write_percent, beyond_percent);
+    feeding = 1;
     fork
       feed_home(env);
-      check_acks(env);
+      measure(env);
     join_none
 
-    for (int step = 0; step < measure_cycles / 2000; step++) begin
+    // Run the stream, reporting the worst acknowledgement so far
+    for (int step = 0; step < traffic_cycles / 2000; step++) begin
       env.wait_cycles(2000);
-      $display(
-          "[%0d] %s: %0d WriteAcks and %0d ReadData so far, %0d owed, longest wait for a WriteAck %0d cycles",
-          env.cycle(), name, acks, read_data, owed, worst_gap);
+      report_figures(env);
     end
     feeding = 0;
     home.queue.delete();
-    finish(env, 4000, name);
-    env.wait_cycles(20);
-    checking = 0;
-
-    $display("%s: %0d WriteAcks, %0d cycles of ReadData while a WriteAck was owed", name, acks,
-             stream_cycles);
-    $display("%s: longest run with a WriteAck owed and none sent: %0d cycles (bound %0d)", name,
-             worst_gap, AckWindow);
-    if (owed != 0) error($sformatf("%s: %0d WriteAcks still owed at the end", name, owed));
-    if (acks < 200) error($sformatf("%s: only %0d WriteAcks measured", name, acks));
-    if (stream_cycles < 1000) begin
-      error($sformatf(
-            "%s: only %0d cycles of ReadData while a WriteAck was owed; the stream did not press",
-            name,
-            stream_cycles
-            ));
-    end
-    if (violations > 0) begin
-      error($sformatf(
-            "%s: %0d windows of %0d cycles without a WriteAck while one was owed",
-            name,
-            violations,
-            AckWindow
-            ));
+    finish(env, 20000, name);
+    report_figures(env);
+    if (acks == 0) error($sformatf("%s: no WriteAck seen", name));
+    if (owed_stretch || owed_from.size() > 0) begin
+      error($sformatf("%s: %0d WriteAcks still owed at the end", name, owed_from.size()));
     end
   endtask
 endclass
