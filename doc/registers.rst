@@ -14,17 +14,18 @@ place, not shifted down).
 APB transfers
 -------------
 
-Once the block is open, a transfer completes with no wait states: PREADY is
-high in the first cycle of the access phase. PREADY is low in reset and until
-the block opens (interface specification, Clock and reset). A transfer that is
-already in its access phase when the block opens completes one cycle later.
+Once the block is open, every transfer has one wait state: PREADY is high in
+the second cycle of the access phase. PREADY is low in reset and until the
+block opens (interface specification, Clock and reset). A transfer that is
+already in its access phase when the block opens completes two cycles later.
 
-The block decodes the address and checks a write when it captures the
-transfer, which is in the setup phase. A read returns the register contents of
-that cycle, and STATUS.IDLE is sampled in that cycle for the refusal rule
-below. A write takes effect at the clock edge that ends the access phase, so
-the next transfer already sees the new value, and the programmed outputs to
-the other units change at that edge.
+The block captures the transfer in its setup phase and decodes there only
+which kind of register PADDR selects. It reads the register and checks a
+write in the first cycle of the access phase, so a read returns the register
+contents of that cycle, and STATUS.IDLE is sampled in that cycle for the
+refusal rule below. A write takes effect at the clock edge that ends the
+access phase, so the next transfer already sees the new value, and the
+programmed outputs to the other units change at that edge.
 
 PSTRB is honoured on writes. A byte lane whose strobe is low keeps its old
 value. PPROT is ignored, so every register can be reached with every
@@ -73,7 +74,7 @@ Offset       Name                Access  Reset                  Contents
 0x144        ADM_ALPHA           P       0x00000100             Class alpha exponents
 0x148        ADM_ROB_LIMIT       P       0x00101010 /           ROB lines per port and bank
                                          0x00161515
-0x14C        ADM_BANK_QUEUE      P       0x00000010             AXI entries per bank
+0x14C        ADM_BANK_QUEUE      P       0x00000004             AXI entries per bank
 0x150        ADM_WEIGHT          P       0x00010101             Arbitration weight per port
 0x160        SCH_WATERMARK       P       0x00080820             Write-mode watermarks and batch
 0x164        SCH_TIMEOUT         P       0x02000080             Mode timeout and wait limit
@@ -353,7 +354,8 @@ SOURCE  Origin         Kind        Captured address
 0 to 2  AXI port n     DECODE      Address of the first beat of the first line
                                    request of the burst that is beyond capacity
 0 to 2  AXI port n     WLAST       Address of the first beat of the line request
-                                   that holds the beat with the wrong WLAST
+                                   that holds the first beat of the burst with a
+                                   wrong WLAST
 3       Coherent port  COH_CREDIT  Line address of the request, or zero for a
                                    credit returned without one held
 3       Coherent port  COH_DECODE  Line address of the request

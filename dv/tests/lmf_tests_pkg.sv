@@ -29,11 +29,13 @@ package lmf_tests_pkg;
   `include "wr_reset.svh"
   `include "wr_forward_burst.svh"
   `include "wr_starve_pinned.svh"
+  `include "wr_strobe_lanes.svh"
   `include "csr_regs.svh"
   `include "csr_refuse.svh"
   `include "csr_errors.svh"
   `include "err_capture.svh"
   `include "csr_reset.svh"
+  `include "err_overflow.svh"
   `include "quiesce_remap.svh"
   `include "quiesce_wdata.svh"
   `include "coh_base.svh"
@@ -46,6 +48,7 @@ package lmf_tests_pkg;
   `include "coh_quiesce.svh"
   `include "coh_errors.svh"
   `include "coh_reset.svh"
+  `include "coh_ack_gaps.svh"
   `include "bw_share.svh"
   `include "dt_sweep.svh"
   `include "row_hits.svh"
@@ -168,6 +171,10 @@ package lmf_tests_pkg;
         wr_starve_pinned_test test = new();
         return test;
       end
+      "wr_strobe_lanes": begin
+        wr_strobe_lanes_test test = new();
+        return test;
+      end
       "csr_regs": begin
         csr_regs_test test = new();
         return test;
@@ -186,6 +193,10 @@ package lmf_tests_pkg;
       end
       "csr_reset": begin
         csr_reset_test test = new();
+        return test;
+      end
+      "err_overflow": begin
+        err_overflow_test test = new();
         return test;
       end
       "quiesce_remap": begin
@@ -230,6 +241,10 @@ package lmf_tests_pkg;
       end
       "coh_reset": begin
         coh_reset_test test = new();
+        return test;
+      end
+      "coh_ack_gaps": begin
+        coh_ack_gaps_test test = new();
         return test;
       end
       "bw_share": begin

@@ -18,6 +18,7 @@ localparam int CsrIrqEnable = 12'h024;
 localparam int CsrErrInfo = 12'h028;
 localparam int CsrErrAddrLo = 12'h02C;
 localparam int CsrErrAddrHi = 12'h030;
+localparam bit [31:0] ErrInfoOverflow = 32'h0001_0000;
 
 class write_gen extends read_gen;
   int partial_percent = 50;
@@ -526,7 +527,7 @@ class csr_map;
     this.build_min = build_min;
     coh_built = !build_min;
     add(12'h000, "ID", AccessRo, 32'h4C4D4645, 0);
-    add(12'h004, "VERSION", AccessRo, 32'h00010000, 0);
+    add(12'h004, "VERSION", AccessRo, 32'h00010001, 0);
     add(12'h008, "BUILD", AccessRo, build_min ? 32'h0 : 32'h7, 0);
     add(12'h010, "CTRL", AccessRw, 32'h0, 32'h1);
     add(12'h014, "STATUS", AccessLive, 32'h0, 0);
@@ -550,7 +551,7 @@ class csr_map;
     add(12'h144, "ADM_ALPHA", AccessProt, 32'h00000100, 32'h07070707);
     add(12'h148, "ADM_ROB_LIMIT", AccessProt, build_min ? 32'h00161515 : 32'h00101010,
         32'h007F7F7F);
-    add(12'h14C, "ADM_BANK_QUEUE", AccessProt, 32'h00000010, 32'h0000003F);
+    add(12'h14C, "ADM_BANK_QUEUE", AccessProt, 32'h00000004, 32'h0000003F);
     add(12'h150, "ADM_WEIGHT", AccessProt, 32'h00010101, 32'h000F0F0F);
     add(12'h160, "SCH_WATERMARK", AccessProt, 32'h00080820, 32'h007F7F7F);
     add(12'h164, "SCH_TIMEOUT", AccessProt, 32'h02000080, 32'h0FFF03FF);
@@ -641,12 +642,15 @@ class csr_map;
     return "";
   endfunction
 
-  // Record an error the way ERR_STATUS, ERR_INFO and ERR_ADDR capture it
+  // Record an error the way ERR_STATUS, ERR_INFO and ERR_ADDR capture it. An
+  // error while a capture is held sets ERR_INFO.OVERFLOW.
   function void note_error(int kind, int source, longint unsigned addr);
     if (value[12'h020] == 0) begin
       value[12'h028] = (kind << 8) | source;
       value[12'h02C] = addr[31:0];
       value[12'h030] = 32'(addr[39:32]);
+    end else begin
+      value[12'h028] |= ErrInfoOverflow;
     end
     value[12'h020] |= 32'd1 << kind;
   endfunction
