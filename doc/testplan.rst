@@ -426,9 +426,10 @@ coh_starve     All three ports keep eight single-line       Worst wait from admi
                to other rows of that bank; refresh on       coherent picks per subchannel
 coh_latency    The AXI load of ``coh_starve``; the home     Wait of every coherent request from its
                node keeps 16 reads outstanding per          admit event to its pick event, warm-up and
-               subchannel, one in four to other rows of     drain included; fails above 256 cycles or
-               the saturated bank and the rest on the       with fewer than 100 coherent picks per
-               other banks; refresh on; 20,000 cycles       subchannel. The worst wait on the
+               subchannel, 4 of them (from queueing to      drain included; fails above 256 cycles or
+               pick) on other rows of the saturated bank    with fewer than 100 coherent picks per
+               and the rest on other banks; refresh on;     subchannel. The worst wait on the
+               20,000 cycles
                                                             saturated bank and on the others is
                                                             printed with the count above 256
 coh_ack_bound  For 10,000 cycles the home node sends a      Every cycle in which a WriteAck is owed

@@ -3,7 +3,8 @@
 class coh_latency_test extends coh_test_base;
   localparam int WaitLimit = 256;
   int traffic_cycles = 20000;
-  int same_bank_percent = 25;
+  int same_bank_reads = 4;
+  int same_bank_open[NumSubch];
   int bank;
   int hit_row;
   bit feeding;
@@ -45,8 +46,9 @@ class coh_latency_test extends coh_test_base;
     end
   endtask
 
-  // Home node reads, one in four to other rows of the saturated bank and the
-  // rest on the other banks; the credits keep 16 outstanding per subchannel
+  // Home node reads: keep four of each subchannel's 16 outstanding reads on
+  // other rows of the saturated bank and send the rest to the other banks. A
+  // read counts as open on the bank from its queueing to its pick.
   task feed_home(lmf_env env);
     while (feeding) begin
       for (int subch = 0; subch < NumSubch; subch++) begin
@@ -54,8 +56,10 @@ class coh_latency_test extends coh_test_base;
           int row;
           int target = bank;
           do row = $urandom_range((1 << RowWidth) - 1); while (row == hit_row);
-          if ($urandom_range(99) >= same_bank_percent) begin
+          if (same_bank_open[subch] >= same_bank_reads) begin
             do target = $urandom_range(NumBanks - 1); while (target == bank);
+          end else begin
+            same_bank_open[subch]++;
           end
           home.read(line_addr_t'(gen.line_in_bank(subch, target, row)));
         end
@@ -78,6 +82,7 @@ class coh_latency_test extends coh_test_base;
         if (pick.valid === 1'b1 && coherent[subch][pick.entry]) begin
           longint unsigned waited = env.cycle() - admitted[subch][pick.entry];
           coherent[subch][pick.entry] = 0;
+          if (same_bank[subch][pick.entry]) same_bank_open[subch]--;
           if (same_bank[subch][pick.entry] && waited > worst_same_bank) worst_same_bank = waited;
           if (!same_bank[subch][pick.entry] && waited > worst_other_bank) worst_other_bank = waited;
           if (waited > WaitLimit) begin
@@ -104,8 +109,8 @@ class coh_latency_test extends coh_test_base;
 
     bank = $urandom_range(NumBanks - 1);
     hit_row = $urandom_range((1 << RowWidth) - 1);
-    $display("[%0d] %s: bank %0d, AXI row %0h, %0d%% of coherent reads on that bank", env.cycle(),
-             name, bank, hit_row, same_bank_percent);
+    $display("[%0d] %s: bank %0d, AXI row %0h, %0d coherent reads per subchannel kept on that bank",
+             env.cycle(), name, bank, hit_row, same_bank_reads);
     $display("[%0d] %s: refresh every %0d cycles for %0d", env.cycle(), name,
              env.backend[0].refresh_period, env.backend[0].refresh_length);
     feeding = 1;
