@@ -277,7 +277,9 @@ int lmf_advance(int64_t cycle) {
   int errors = 0;
   if ((uint64_t)cycle > lmf_state.now) {
     errors = end_cycle(lmf_state.now);
+    lmf_count_waits(lmf_state.now, (uint64_t)cycle);
     lmf_state.now = (uint64_t)cycle;
+    errors += lmf_check_grants((uint64_t)cycle);
   }
   return errors;
 }
@@ -351,6 +353,13 @@ void lmf_model_init(int build_min, int seed) {
   lmf_state.bank_gap = 4;
   lmf_state.starve_threshold = 16;
   lmf_state.bank_queue_max = 16;
+  lmf_state.write_high = 32;
+  lmf_state.write_low = 8;
+  lmf_state.min_batch = 8;
+  lmf_state.mode_timeout = 128;
+  lmf_state.wait_limit = 512;
+  lmf_state.qos_prescale = 15;
+  for (int s = 0; s < LMF_SUBCH; s++) lmf_state.subch[s].be_credits = LMF_BE_CREDITS;
   if (!lmf_state.quiet)
     printf("lmf_model: %s build, seed %d\n", build_min ? "min" : "default", seed);
 }
@@ -393,6 +402,7 @@ void lmf_model_reset(int64_t cycle) {
     memcpy(subch->stale_tag, stale, sizeof(stale));
     subch->stale_count = stale_count;
     subch->closed = lmf_state.idle_reported && !subch->idle_level;
+    subch->be_credits = subch->closed ? 0 : LMF_BE_CREDITS;
 
     // Restart the row shadow closed
     for (int b = 0; b < LMF_BANKS; b++) {
@@ -446,14 +456,23 @@ void lmf_model_set_class(int cls, int reserve, int alpha_exp) {
 
 void lmf_model_set_sched(int write_high, int write_low, int min_batch, int mode_timeout,
                          int bank_gap, int starve_threshold, int wait_limit, int bank_queue_max) {
-  (void)write_high;
-  (void)write_low;
-  (void)min_batch;
-  (void)mode_timeout;
-  (void)wait_limit;
+  lmf_state.write_high = write_high;
+  lmf_state.write_low = write_low;
+  lmf_state.min_batch = min_batch;
+  lmf_state.mode_timeout = mode_timeout;
+  lmf_state.wait_limit = wait_limit;
   lmf_state.bank_gap = bank_gap;
   lmf_state.starve_threshold = starve_threshold;
   lmf_state.bank_queue_max = bank_queue_max;
+}
+
+void lmf_model_set_qos(int prescale, int latency_coh, int latency_rt, int latency_be,
+                       int latency_wr) {
+  lmf_state.qos_prescale = prescale & 0xff;
+  lmf_state.qos_latency[LMF_CLASS_COH] = latency_coh & 0xff;
+  lmf_state.qos_latency[LMF_CLASS_RT] = latency_rt & 0xff;
+  lmf_state.qos_latency[LMF_CLASS_BE] = latency_be & 0xff;
+  lmf_state.qos_latency[LMF_CLASS_WR] = latency_wr & 0xff;
 }
 
 void lmf_model_set_rob_limit(int port, int limit) {
@@ -652,6 +671,7 @@ int lmf_model_b(int port, int id, int resp, int64_t cycle) {
   } else {
     for (int r = 0; r < burst->runs; r++) {
       struct req *req = &burst->reqs[r];
+      if (!req->buffered_cycle) req->buffered_cycle = (uint64_t)cycle;
       if (req->dram.beyond) {
         expected = LMF_RESP_DECERR;
       } else if (!req->admitted) {
@@ -816,6 +836,33 @@ uint64_t lmf_group_mask(const struct req *target) {
   return mask;
 }
 
+// Give a lower bound on the ROB lines a source holds in the subchannel's half
+int lmf_rob_held_lower(const struct subch_state *subch, int source, const struct req *skip,
+                       uint64_t cycle) {
+  int without_data = 0;
+  int not_started = 0;
+  for (int t = 0; t < LMF_ROB_TAGS; t++) {
+    const struct req *owner = subch->tag_owner[t];
+    int has_data;
+    uint64_t data_cycle;
+    if (!owner || owner == skip || owner->source != source || owner->admit_cycle >= cycle)
+      continue;
+
+    // Coherent lines leave the ROB with their response
+    if (source == LMF_SOURCE_COH) {
+      if (!owner->finished) without_data++;
+      continue;
+    }
+    has_data = owner->forwarded ? owner->picked : owner->returned;
+    data_cycle = owner->forwarded ? owner->pick_cycle : owner->return_cycle;
+    if (!has_data || data_cycle + 2 >= cycle) without_data++;
+    if (owner->beats_answered == 0 || owner->first_answer_cycle >= cycle) not_started++;
+  }
+  if (not_started - LMF_R_BUFFER_SLACK > without_data)
+    without_data = not_started - LMF_R_BUFFER_SLACK;
+  return without_data;
+}
+
 static int admit_check(int subch_index, struct admit_check *check) {
   struct subch_state *subch = &lmf_state.subch[subch_index];
   struct req *req = check->req;
@@ -853,22 +900,7 @@ static int admit_check(int subch_index, struct admit_check *check) {
 
   // Count the ROB lines the port surely still held
   if (req->source < LMF_PORTS && !req->write) {
-    int without_data = 0;
-    int not_started = 0;
-    for (int t = 0; t < LMF_ROB_TAGS; t++) {
-      struct req *owner = subch->tag_owner[t];
-      int has_data;
-      uint64_t data_cycle;
-      if (!owner || owner == req || owner->source != req->source ||
-          owner->admit_cycle >= check->cycle)
-        continue;
-      has_data = owner->forwarded ? owner->picked : owner->returned;
-      data_cycle = owner->forwarded ? owner->pick_cycle : owner->return_cycle;
-      if (!has_data || data_cycle + 2 >= check->cycle) without_data++;
-      if (owner->beats_answered == 0 || owner->first_answer_cycle >= check->cycle) not_started++;
-    }
-    if (not_started - LMF_R_BUFFER_SLACK > without_data)
-      without_data = not_started - LMF_R_BUFFER_SLACK;
+    int without_data = lmf_rob_held_lower(subch, req->source, req, check->cycle);
     if (without_data >= lmf_state.rob_limit[req->source])
       errors +=
           lmf_fail(check->cycle, where,
@@ -878,10 +910,12 @@ static int admit_check(int subch_index, struct admit_check *check) {
                    lmf_state.rob_limit[req->source]);
   }
 
+  errors += lmf_check_coh_reserve(subch_index, check);
+
   // Check merge and forward targets as of the lookup
   if (req->target) {
     struct req *target = req->target;
-    if (target->picked && target->pick_cycle <= check->cycle)
+    if (target->picked && !lmf_lookup_sees(target->pick_cycle, check->cycle))
       errors += lmf_fail(check->cycle, where, "%s entry %d, which was picked in cycle %llu",
                          req->merged ? "merged into" : "forwarded from", target->entry,
                          (unsigned long long)target->pick_cycle);
@@ -905,6 +939,94 @@ static struct req *newest_pending(struct req *req) {
   for (struct req *older = req->line_prev; older; older = older->line_prev)
     if (!older->forwarded && !older->merged) return older;
   return NULL;
+}
+
+// Tell whether the target surely waits for merged data in the lookup before this admission:
+// an earlier merged AXI write whose W beats were still not all taken
+static int surely_merge_pending(const struct req *target, const struct req *skip, uint64_t cycle) {
+  for (const struct req *merge = target->merges; merge; merge = merge->merge_next) {
+    if (merge == skip || merge->source == LMF_SOURCE_COH || merge->admit_cycle + 2 > cycle)
+      continue;
+    if (!lmf_write_complete(merge) || merge->complete_cycle + 1 >= cycle) return 1;
+  }
+  return 0;
+}
+
+// Tell whether the target and its merges were surely in the write buffer by the cycle
+static int group_buffered_by(const struct req *target, uint64_t cycle) {
+  uint64_t from = lmf_write_eligible_from(target);
+  if (!from || from > cycle) return 0;
+  for (const struct req *merge = target->merges; merge; merge = merge->merge_next) {
+    from = lmf_write_eligible_from(merge);
+    if (!from || from > cycle) return 0;
+  }
+  return 1;
+}
+
+// Check the merge and forward conditions of Ordering, Merging and Forwarding. A merge or
+// forward that is refused here is an error at once. One that must happen is recorded on
+// the target and judged at its pick, once it is known that the lookup still saw it.
+static int check_merge_forward(int subch_index, struct req *req, struct req *tail,
+                               uint64_t cycle) {
+  const char *where = lmf_where_subch(subch_index);
+  uint64_t lookup = cycle - 1;
+  int errors = 0;
+
+  // Refusals
+  if (req->merged && req->target) {
+    struct req *target = req->target;
+    if (req->nonmod || target->nonmod)
+      errors += lmf_fail(cycle, where,
+                         "non-modifiable write merged into entry %d of line 0x%llx "
+                         "(Interface specification, Ordering)",
+                         target->entry, (unsigned long long)req->line_addr);
+    if (target->pins > 0)
+      errors += lmf_fail(cycle, where,
+                         "write merged into entry %d of line 0x%llx while %d forwarded reads pin it "
+                         "(Ordering, Merging)",
+                         target->entry, (unsigned long long)req->line_addr, target->pins);
+    if (lmf_surely_starved(target, lookup - LMF_URGENT_SLACK))
+      errors += lmf_fail(cycle, where,
+                         "write merged into starvation-urgent entry %d of line 0x%llx "
+                         "(Ordering, Merging)",
+                         target->entry, (unsigned long long)req->line_addr);
+    if (surely_merge_pending(target, req, cycle))
+      errors += lmf_fail(cycle, where,
+                         "write merged into entry %d of line 0x%llx while an earlier merge still "
+                         "lacks W data (Ordering, Merging)",
+                         target->entry, (unsigned long long)req->line_addr);
+  }
+  if (req->forwarded && req->target) {
+    struct req *target = req->target;
+    if (req->nonmod)
+      errors += lmf_fail(cycle, where,
+                         "non-modifiable read of line 0x%llx forwarded from entry %d "
+                         "(Ordering, Forwarding)",
+                         (unsigned long long)req->line_addr, target->entry);
+    if (lmf_surely_starved(target, lookup - LMF_URGENT_SLACK))
+      errors += lmf_fail(cycle, where,
+                         "read of line 0x%llx forwarded from starvation-urgent entry %d "
+                         "(Ordering, Forwarding)",
+                         (unsigned long long)req->line_addr, target->entry);
+  }
+
+  // Merges and forwards the lookup had to make
+  if (!tail || !tail->write || tail->picked || tail->source == LMF_SOURCE_COH || tail->nonmod)
+    return errors;
+  if (req->source == LMF_SOURCE_COH || req->nonmod || req->merged || req->forwarded)
+    return errors;
+  if (!group_buffered_by(tail, lookup) || tail->bypasses >= lmf_state.starve_threshold)
+    return errors;
+  if (req->write) {
+    if (tail->pins > 0 || (tail->unpin_cycle && tail->unpin_cycle + LMF_UNPIN_LAG > lookup))
+      return errors;
+    if (!tail->merge_due_cycle) tail->merge_due_cycle = cycle;
+    lmf_state.count.merges_due++;
+  } else if (!lmf_state.build_min && lmf_group_mask(tail) == ~0ull) {
+    if (!tail->forward_due_cycle) tail->forward_due_cycle = cycle;
+    lmf_state.count.forwards_due++;
+  }
+  return errors;
 }
 
 int lmf_model_admit(int subch_index, int entry, int cls, int source, int64_t line, int write,
@@ -940,6 +1062,7 @@ int lmf_model_admit(int subch_index, int entry, int cls, int source, int64_t lin
   else
     return errors + lmf_fail(cycle, where, "admission from source %d", source);
   req = take_request(fifo, line_addr, id, &out_of_order);
+  if (req && source == LMF_SOURCE_COH) subch->pend_coh_count--;
   if (!req)
     return errors +
            lmf_fail(cycle, where,
@@ -1015,6 +1138,7 @@ int lmf_model_admit(int subch_index, int entry, int cls, int source, int64_t lin
     }
   }
   line_append(req);
+  errors += check_merge_forward(subch_index, req, newest_pending(req), (uint64_t)cycle);
   lmf_trace(cycle, line_addr,
             "admit subch %d seq %llu entry %d source %d ID 0x%x %s%s%s target %d tag %d",
             subch_index, (unsigned long long)req->seq, entry, source, id, write ? "write" : "read",
@@ -1030,6 +1154,8 @@ int lmf_model_admit(int subch_index, int entry, int cls, int source, int64_t lin
     req->check_pending = 1;
     subch->checks[subch->check_count].req = req;
     subch->checks[subch->check_count].cycle = (uint64_t)cycle;
+    subch->checks[subch->check_count].coh_need =
+        (int)(subch->coh_granted - subch->coh_spent - subch->coh_returned) + subch->pend_coh_count;
     subch->check_count++;
   }
   return errors;
@@ -1077,10 +1203,13 @@ int lmf_model_coh_req(int op, int tag, int64_t line, const uint32_t *data, const
   if (lmf_state.cohs) lmf_state.cohs->all_prev = coh;
   lmf_state.cohs = coh;
 
-  if (req->dram.beyond)
+  lmf_state.subch[req->subch].coh_spent++;
+  if (req->dram.beyond) {
     req->released = 1;
-  else
+  } else {
     fifo_push(&lmf_state.subch[req->subch].pend_coh, req);
+    lmf_state.subch[req->subch].pend_coh_count++;
+  }
   return errors;
 }
 
@@ -1138,8 +1267,11 @@ int lmf_model_coh_rsp(int op, int tag, const uint32_t *data, int error, int64_t 
   if (!!error != expected_error)
     errors += lmf_fail(cycle, "coherent", "tag %d error flag %d, expected %d", tag, !!error,
                        expected_error);
+  errors += lmf_check_rsp_order(coh, (uint64_t)cycle);
 
   req->finished = 1;
+  coh->acked = 1;
+  errors += lmf_coh_credit_free(coh, (uint64_t)cycle);
   if (req->released)
     coh_free(coh);
   else if (req->line)
@@ -1244,5 +1376,12 @@ int lmf_model_final(int64_t cycle) {
         (unsigned long long)count->cmds, (unsigned long long)count->returns,
         (unsigned long long)count->stale_returns, (unsigned long long)count->coh_reqs,
         (unsigned long long)count->coh_rsps, (unsigned long long)count->resets, lmf_state.errors);
+  if (!lmf_state.quiet)
+    printf("lmf_model: judged %llu picks against the mode, %llu mode changes, %llu urgent picks, "
+           "%llu grants, %llu WriteAcks; %llu merges and %llu forwards were due\n",
+           (unsigned long long)count->mode_judged, (unsigned long long)count->mode_changes_judged,
+           (unsigned long long)count->urgent_judged, (unsigned long long)count->grants_judged,
+           (unsigned long long)count->acks_judged, (unsigned long long)count->merges_due,
+           (unsigned long long)count->forwards_due);
   return lmf_state.errors;
 }

@@ -87,6 +87,8 @@ void lmf_model_set_map(int subch_bit, int rank_bit, int bank_group_bit0, int ban
 void lmf_model_set_class(int cls, int reserve, int alpha_exp);
 void lmf_model_set_sched(int write_high, int write_low, int min_batch, int mode_timeout,
                          int bank_gap, int starve_threshold, int wait_limit, int bank_queue_max);
+void lmf_model_set_qos(int prescale, int latency_coh, int latency_rt, int latency_be,
+                       int latency_wr);
 void lmf_model_set_rob_limit(int port, int limit);
 void lmf_model_set_rt_level(int port, int level);
 
@@ -113,10 +115,12 @@ void lmf_model_be_evt(int subch, int rank, int bank_group, int bank, int row_ope
                       int busy, int64_t cycle);
 void lmf_model_refresh(int subch, int rank, int busy, int64_t cycle);
 void lmf_model_be_idle(int subch, int idle, int64_t cycle);
+int lmf_model_be_credit(int subch, int64_t cycle);
 
 // Coherent port
 int lmf_model_coh_req(int op, int tag, int64_t line, const uint32_t *data, const uint32_t *mask,
                       int64_t cycle);
 int lmf_model_coh_rsp(int op, int tag, const uint32_t *data, int error, int64_t cycle);
+int lmf_model_coh_credit(int grant, int credit_return, int quiesce, int64_t cycle);
 
 #endif

@@ -62,27 +62,95 @@ static int bank_ready_since(const struct subch_state *subch, const struct req *r
   return 1;
 }
 
-// Decide whether the entry was eligible for the whole window, as far as the model can tell.
-// A pick to the entry's own bank proves that bank ready, so the caller can skip that part.
-static int surely_eligible(const struct subch_state *subch, const struct req *req, uint64_t from,
-                           int bank_known_ready) {
+// ---------------------------------------------------------------------------
+// Rules that move with the pick pipeline
+
+// Requests from one port: B is the first port event that shows a write's data in the write
+// buffer, and the write is eligible from the cycle after its last beat. Coherent write data
+// passes the same write port with no port event to show it, so it is never known.
+uint64_t lmf_write_eligible_from(const struct req *req) {
+  if (req->source == LMF_SOURCE_COH || !req->buffered_cycle) return 0;
+  return req->buffered_cycle + LMF_WBUF_LAG;
+}
+
+// Ordering, Same-line chains: a lookup in the cycle of a pick treats the picked entry as gone.
+// Both cycles are event cycles, one after the pick and one after the lookup.
+int lmf_lookup_sees(uint64_t pick_cycle, uint64_t admit_cycle) { return pick_cycle > admit_cycle; }
+
+// Decide whether the entry was eligible for the whole window, as far as the model can tell,
+// leaving out the mode. A pick to the entry's own bank proves that bank ready, so the caller
+// can skip that part.
+int lmf_surely_eligible(const struct subch_state *subch, const struct req *req, uint64_t from,
+                        int bank_known_ready) {
   if (req->forwarded || req->nonmod || req->admit_cycle > from) return 0;
   for (const struct req *older = req->line_prev; older; older = older->line_prev)
     if (lmf_backend_bound(older) && (!older->picked || older->pick_cycle > from)) return 0;
   if (req->write) {
-    // Treat a merge target as never surely eligible. It stays merge-pending until the merged
-    // write's last beat is written into its line, which comes after the merge's admission and
-    // after its W handshake by a delay that no port shows before B.
-    if (req->merges) return 0;
-    if (!lmf_group_complete_by(req, from)) return 0;
+    uint64_t data_from = lmf_write_eligible_from(req);
+    if (!data_from || data_from > from) return 0;
+
+    // A merge target stays merge-pending until the merged data is in, which only B shows
+    for (const struct req *merge = req->merges; merge; merge = merge->merge_next) {
+      data_from = lmf_write_eligible_from(merge);
+      if (!data_from || data_from > from) return 0;
+    }
     if (req->pins > 0 || (req->unpin_cycle && req->unpin_cycle + LMF_BANK_MARGIN > from)) return 0;
   }
   return bank_known_ready || bank_ready_since(subch, req, from);
 }
 
-static int surely_urgent(const struct req *req, uint64_t from) {
+// ---------------------------------------------------------------------------
+// Urgency
+
+int lmf_surely_starved(const struct req *req, uint64_t from) {
   return lmf_state.starve_threshold > 0 && req->bypasses >= lmf_state.starve_threshold &&
          req->urgent_cycle <= from;
+}
+
+// QoS regulators: urgency is seen between (LIMIT - 1) x (PRESCALE + 1) + 2 and
+// LIMIT x (PRESCALE + 1) + 1 cycles after the admit event. Return the bound asked for, or 0
+// when the timer is off.
+static uint64_t qos_urgent_cycle(const struct req *req, int latest) {
+  uint64_t limit = (uint64_t)lmf_state.qos_latency[req->cls];
+  uint64_t tick = (uint64_t)lmf_state.qos_prescale + 1;
+  if (lmf_state.build_min || limit == 0) return 0;
+  return req->admit_cycle + (latest ? limit * tick + 1 : (limit - 1) * tick + 2);
+}
+
+// Scheduling, Urgency: starvation bypasses, the wait limit and the QoS latency timer
+static int surely_urgent(const struct req *req, uint64_t from) {
+  uint64_t qos = qos_urgent_cycle(req, 1);
+  if (lmf_surely_starved(req, from)) return 1;
+  if (qos && qos <= from) return 1;
+  return req->wait_urgent_cycle && req->wait_urgent_cycle <= from;
+}
+
+static int urgency_possible(const struct req *req, uint64_t cycle) {
+  uint64_t qos = qos_urgent_cycle(req, 0);
+  if (req->bypasses_any >= lmf_state.starve_threshold) return 1;
+  if (req->admit_cycle + (uint64_t)lmf_state.wait_limit <= cycle + LMF_URGENT_SLACK) return 1;
+  return qos && qos <= cycle + LMF_URGENT_SLACK;
+}
+
+// Count the cycles each entry surely waited while eligible. Only entries that every mode
+// allows are counted, because the mode between two picks is not known.
+void lmf_count_waits(uint64_t from, uint64_t to) {
+  for (int s = 0; s < LMF_SUBCH; s++) {
+    struct subch_state *subch = &lmf_state.subch[s];
+    for (int e = 0; e < LMF_ENTRIES; e++) {
+      struct req *req = subch->entry[e];
+      if (!req || req->cls != LMF_CLASS_COH || req->wait_urgent_cycle) continue;
+      for (uint64_t t = from; t < to; t++) {
+        if (t < LMF_PIPE_WINDOW || !lmf_surely_eligible(subch, req, t - LMF_PIPE_WINDOW, 0))
+          continue;
+        req->wait_count++;
+        if (req->wait_count >= (uint64_t)lmf_state.wait_limit) {
+          req->wait_urgent_cycle = t;
+          break;
+        }
+      }
+    }
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -100,6 +168,11 @@ static int check_tier(int subch_index, struct req *req, int tier, uint64_t cycle
     if (tier == LMF_TIER_REST || (tier == LMF_TIER_COH && req->cls != LMF_CLASS_COH))
       errors += lmf_fail(cycle, where, "forwarded read entry %d picked from the %s tier",
                          req->entry, lmf_tier_name[tier]);
+    if (tier == LMF_TIER_URGENT && !urgency_possible(req, cycle))
+      errors += lmf_fail(cycle, where,
+                         "forwarded read entry %d picked from the urgent tier with no source of "
+                         "urgency (Interface specification, Scheduling)",
+                         req->entry);
     return errors;
   }
   if (req->cls == LMF_CLASS_COH && tier != LMF_TIER_URGENT && tier != LMF_TIER_COH)
@@ -110,10 +183,21 @@ static int check_tier(int subch_index, struct req *req, int tier, uint64_t cycle
                        lmf_class_name[req->cls], req->entry);
   if (surely_urgent(req, from) && tier != LMF_TIER_URGENT)
     errors += lmf_fail(cycle, where,
-                       "entry %d with %d bypasses (threshold %d, reached in cycle %llu) picked "
-                       "from the %s tier",
-                       req->entry, req->bypasses, lmf_state.starve_threshold,
-                       (unsigned long long)req->urgent_cycle, lmf_tier_name[tier]);
+                       "entry %d picked from the %s tier although urgent: %d bypasses "
+                       "(threshold %d), %llu eligible cycles (wait_limit %d), admitted in cycle "
+                       "%llu (Interface specification, Scheduling)",
+                       req->entry, lmf_tier_name[tier], req->bypasses, lmf_state.starve_threshold,
+                       (unsigned long long)req->wait_count, lmf_state.wait_limit,
+                       (unsigned long long)req->admit_cycle);
+  if (tier == LMF_TIER_URGENT) lmf_state.count.urgent_judged++;
+  if (tier == LMF_TIER_URGENT && !urgency_possible(req, cycle))
+    errors += lmf_fail(cycle, where,
+                       "entry %d picked from the urgent tier with no source of urgency: %d "
+                       "bypasses (threshold %d), admitted in cycle %llu (wait_limit %d), QoS limit "
+                       "%d (Interface specification, Scheduling)",
+                       req->entry, req->bypasses_any, lmf_state.starve_threshold,
+                       (unsigned long long)req->admit_cycle, lmf_state.wait_limit,
+                       lmf_state.build_min ? 0 : lmf_state.qos_latency[req->cls]);
 
   // Check row-hit claims against the events
   if (tier == LMF_TIER_HIT) {
@@ -139,7 +223,7 @@ static int check_tier(int subch_index, struct req *req, int tier, uint64_t cycle
   for (int e = 0; e < LMF_ENTRIES; e++) {
     struct req *other = subch->entry[e];
     int other_tier;
-    if (!other || other == req || !surely_eligible(subch, other, from, other->bank == req->bank))
+    if (!other || other == req || !lmf_surely_eligible(subch, other, from, other->bank == req->bank))
       continue;
     if (surely_urgent(other, from))
       other_tier = LMF_TIER_URGENT;
@@ -162,16 +246,160 @@ static int check_tier(int subch_index, struct req *req, int tier, uint64_t cycle
   return errors;
 }
 
+// ---------------------------------------------------------------------------
+// Read and write modes
+
+static struct req *surely_pending(const struct subch_state *subch, int write, uint64_t from,
+                                  const struct req *skip, int *count) {
+  struct req *found = NULL;
+  if (count) *count = 0;
+  for (int e = 0; e < LMF_ENTRIES; e++) {
+    struct req *other = subch->entry[e];
+    if (!other || other == skip || other->write != write || other->source == LMF_SOURCE_COH)
+      continue;
+    if (!lmf_surely_eligible(subch, other, from, 0)) continue;
+    if (!found) found = other;
+    if (!count) break;
+    (*count)++;
+  }
+  return found;
+}
+
+// Tell whether a write (or read) in the pool or picked since the cycle has waited the mode
+// timeout by now
+static int waited_mode_timeout(const struct subch_state *subch, int write, uint64_t since,
+                               uint64_t cycle) {
+  uint64_t limit = cycle + LMF_MODE_SLACK;
+  for (int e = 0; e < LMF_ENTRIES; e++) {
+    const struct req *other = subch->entry[e];
+    if (other && other->write == write &&
+        other->admit_cycle + (uint64_t)lmf_state.mode_timeout <= limit)
+      return 1;
+  }
+  for (int i = 0; i < subch->recent_count && i < LMF_RECENT_PICKS; i++) {
+    const struct recent_pick *pick = &subch->recent[i];
+    if (pick->cycle >= since && pick->write == write &&
+        pick->admit_cycle + (uint64_t)lmf_state.mode_timeout <= limit)
+      return 1;
+  }
+  return 0;
+}
+
+static int pending_upper_bound(const struct subch_state *subch, uint64_t since) {
+  int bound = 0;
+  for (int c = 0; c < LMF_CLASSES; c++) bound += subch->occupancy[c];
+  for (int i = 0; i < subch->recent_count && i < LMF_RECENT_PICKS; i++)
+    if (subch->recent[i].cycle >= since) bound++;
+  return bound;
+}
+
+// Scheduling, Modes: in read mode writes pass only while no read is pending, in write mode
+// reads only while no write is pending. Urgent, coherent and forwarded picks pass in both.
+// An entry qualifies in the mode of a cycle before select, so the check waits until pick
+// events have shown the same mode in every cycle of the window.
+static int check_mode_allows(int subch_index, const struct req *req, int tier, int mode,
+                             uint64_t cycle) {
+  struct subch_state *subch = &lmf_state.subch[subch_index];
+  uint64_t from = cycle > LMF_PIPE_WINDOW ? cycle - LMF_PIPE_WINDOW : 0;
+  const struct req *blocker;
+  if (tier == LMF_TIER_URGENT || req->cls == LMF_CLASS_COH || req->forwarded || !from) return 0;
+  if (req->write == mode || !subch->mode_seen || mode != subch->mode) return 0;
+  if (cycle != subch->mode_pick_cycle + 1 || subch->mode_run_start > from) return 0;
+  lmf_state.count.mode_judged++;
+  blocker = surely_pending(subch, !req->write, from, req, NULL);
+  if (!blocker) return 0;
+  return lmf_fail(cycle, lmf_where_subch(subch_index),
+                  "%s entry %d picked in %s mode while %s entry %d could be picked since cycle "
+                  "%llu (Interface specification, Scheduling)",
+                  req->write ? "write" : "read", req->entry, mode ? "write" : "read",
+                  blocker->write ? "write" : "read", blocker->entry, (unsigned long long)from);
+}
+
+// Scheduling, Modes: a change of mode between two close picks needs one of the start or end
+// reasons. The check is made only where the model can rule every reason out.
+static int check_mode_change(int subch_index, int mode, uint64_t cycle) {
+  struct subch_state *subch = &lmf_state.subch[subch_index];
+  uint64_t since;
+  int bound;
+  int pickable;
+  const struct req *other;
+
+  if (!subch->mode_seen || mode == subch->mode || cycle > subch->mode_pick_cycle + LMF_MODE_SLACK)
+    return 0;
+  since = subch->mode_pick_cycle > LMF_PIPE_WINDOW ? subch->mode_pick_cycle - LMF_PIPE_WINDOW : 0;
+  if (!since) return 0;
+  lmf_state.count.mode_changes_judged++;
+
+  // Start of write mode
+  if (mode) {
+    bound = pending_upper_bound(subch, since);
+    other = surely_pending(subch, 0, since, NULL, NULL);
+    if (bound >= lmf_state.write_high || !other || waited_mode_timeout(subch, 1, since, cycle))
+      return 0;
+    return lmf_fail(cycle, lmf_where_subch(subch_index),
+                    "write mode started with at most %d pending entries (write_high %d), read "
+                    "entry %d pending and no write waiting %d cycles (Interface specification, "
+                    "Scheduling)",
+                    bound, lmf_state.write_high, other->entry, lmf_state.mode_timeout);
+  }
+
+  // End of write mode
+  other = surely_pending(subch, 1, since, NULL, &pickable);
+  if (!other || waited_mode_timeout(subch, 0, since, cycle)) return 0;
+  if (subch->batch_writes >= lmf_state.min_batch && pickable <= lmf_state.write_low) return 0;
+  return lmf_fail(cycle, lmf_where_subch(subch_index),
+                  "write mode ended after %d write picks (min_batch %d) with %d writes pickable "
+                  "(write_low %d), write entry %d among them and no read waiting %d cycles "
+                  "(Interface specification, Scheduling)",
+                  subch->batch_writes, lmf_state.min_batch, pickable, lmf_state.write_low,
+                  other->entry, lmf_state.mode_timeout);
+}
+
+static void note_mode(struct subch_state *subch, const struct req *req, int mode, uint64_t cycle) {
+  struct recent_pick *pick = &subch->recent[subch->recent_count % LMF_RECENT_PICKS];
+  if (!mode)
+    subch->batch_writes = 0;
+  else if (req->write)
+    subch->batch_writes++;
+  if (!subch->mode_seen || mode != subch->mode || cycle != subch->mode_pick_cycle + 1)
+    subch->mode_run_start = cycle;
+  subch->mode = mode;
+  subch->mode_seen = 1;
+  subch->mode_pick_cycle = cycle;
+  pick->cycle = cycle;
+  pick->admit_cycle = req->admit_cycle;
+  pick->write = req->write;
+  subch->recent_count++;
+}
+
+// Judge the merge or forward that the target had to take when it is picked
+static int check_due_merges(int subch_index, const struct req *req, uint64_t cycle) {
+  int errors = 0;
+  if (req->merge_due_cycle && lmf_lookup_sees(cycle, req->merge_due_cycle))
+    errors += lmf_fail(cycle, lmf_where_subch(subch_index),
+                       "a write to line 0x%llx admitted in cycle %llu took its own entry, but "
+                       "complete write entry %d could take the merge (Ordering, Merging)",
+                       (unsigned long long)req->line_addr,
+                       (unsigned long long)req->merge_due_cycle, req->entry);
+  if (req->forward_due_cycle && lmf_lookup_sees(cycle, req->forward_due_cycle))
+    errors += lmf_fail(cycle, lmf_where_subch(subch_index),
+                       "a read of line 0x%llx admitted in cycle %llu was not forwarded, but "
+                       "complete full write entry %d could serve it (Ordering, Forwarding)",
+                       (unsigned long long)req->line_addr,
+                       (unsigned long long)req->forward_due_cycle, req->entry);
+  return errors;
+}
+
 int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode, int64_t cycle) {
   int errors = lmf_advance(cycle);
   struct subch_state *subch = &lmf_state.subch[subch_index & 1];
   const char *where = lmf_where_subch(subch_index);
   struct req *req;
-  (void)mode;
 
   subch_index &= 1;
   entry &= LMF_ENTRIES - 1;
   tier &= 3;
+  mode &= 1;
   lmf_state.count.picks++;
 
   if (subch->pick.valid) errors += lmf_fail(cycle, where, "second pick in one cycle");
@@ -239,6 +467,10 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
                          entry, rank, (unsigned long long)subch->refresh_rise[rank]);
   }
   errors += check_tier(subch_index, req, tier, (uint64_t)cycle);
+  errors += check_mode_allows(subch_index, req, tier, mode, (uint64_t)cycle);
+  errors += check_mode_change(subch_index, mode, (uint64_t)cycle);
+  errors += check_due_merges(subch_index, req, (uint64_t)cycle);
+  note_mode(subch, req, mode, (uint64_t)cycle);
 
   lmf_trace(cycle, req->line_addr, "pick subch %d entry %d seq %llu tier %d", subch_index, entry,
             (unsigned long long)req->seq, tier);
@@ -250,6 +482,17 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
   subch->occupancy[req->cls]--;
   if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank]--;
 
+  // Count bypasses of older entries of the bank
+  for (int e = 0; e < LMF_ENTRIES && !req->forwarded; e++) {
+    struct req *other = subch->entry[e];
+    if (other && other->bank == req->bank && other->seq < req->seq) {
+      other->bypasses_any++;
+      if (other->forwarded) continue;
+      other->bypasses++;
+      if (other->bypasses == lmf_state.starve_threshold) other->urgent_cycle = (uint64_t)cycle;
+    }
+  }
+
   if (req->forwarded) {
     if (req->target) {
       req->target->pins--;
@@ -260,14 +503,6 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
     return errors;
   }
 
-  // Count bypasses of older entries of the bank
-  for (int e = 0; e < LMF_ENTRIES; e++) {
-    struct req *other = subch->entry[e];
-    if (other && !other->forwarded && other->bank == req->bank && other->seq < req->seq) {
-      other->bypasses++;
-      if (other->bypasses == lmf_state.starve_threshold) other->urgent_cycle = (uint64_t)cycle;
-    }
-  }
   subch->bank[req->bank].picked_ever = 1;
   subch->bank[req->bank].last_pick = (uint64_t)cycle;
 
@@ -362,6 +597,7 @@ int lmf_pick_vs_cmd(int subch_index, struct pick_record *pick, struct cmd_record
   lmf_trace(cycle, req->line_addr, "command %s entry %d mask 0x%016llx byte 1 0x%02x",
             req->write ? "write" : "read", req->entry, (unsigned long long)cmd->mask, cmd->data[1]);
   req->dispatched = 1;
+  if (req->source == LMF_SOURCE_COH) errors += lmf_coh_credit_free((struct coh *)req, cycle);
   for (struct req *merge = req->merges; merge; merge = merge->merge_next) merge->target_sent = 1;
   if (req->write) lmf_line_retire(req->line);
   return errors;
@@ -379,6 +615,8 @@ int lmf_model_be_cmd(int subch_index, int write, int rank, int bank_group, int b
   if (subch->closed)
     errors += lmf_fail(cycle, lmf_where_subch(subch_index),
                        "command before the back end reported idle after reset");
+  else
+    errors += lmf_spend_be_credit(subch_index, (uint64_t)cycle);
   if (cmd->valid)
     errors += lmf_fail(cycle, lmf_where_subch(subch_index), "second command in one cycle");
   cmd->valid = 1;
@@ -478,6 +716,8 @@ void lmf_model_be_idle(int subch_index, int idle, int64_t cycle) {
   subch->idle_level = !!idle;
   if (idle && subch->closed) {
     subch->closed = 0;
+    subch->be_credits = LMF_BE_CREDITS;
+    subch->be_open_cycle = (uint64_t)cycle;
     memset(subch->stale_tag, 0, sizeof(subch->stale_tag));
     subch->stale_count = 0;
   }

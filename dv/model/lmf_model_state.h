@@ -12,6 +12,15 @@
 #define LMF_BANK_MARGIN 4
 #define LMF_R_BUFFER_SLACK 8
 #define LMF_BANK_HISTORY 4
+#define LMF_WBUF_LAG 2
+#define LMF_UNPIN_LAG 3
+#define LMF_URGENT_SLACK 2
+#define LMF_MODE_SLACK 4
+#define LMF_COH_DATA_SLACK 16
+#define LMF_RECENT_PICKS 16
+#define LMF_GRANT_CHECKS 8
+#define LMF_BE_CREDITS 16
+#define LMF_COH_CREDITS 16
 
 struct line;
 struct burst;
@@ -54,6 +63,9 @@ struct req {
   int beats_expected;
   int beats_seen;
   uint64_t complete_cycle;
+  uint64_t buffered_cycle;
+  uint64_t merge_due_cycle;
+  uint64_t forward_due_cycle;
 
   int picked;
   uint64_t pick_cycle;
@@ -68,7 +80,10 @@ struct req {
   uint64_t first_answer_cycle;
   int finished;
   int bypasses;
+  int bypasses_any;
   uint64_t urgent_cycle;
+  uint64_t wait_count;
+  uint64_t wait_urgent_cycle;
   int check_pending;
   int released;
 };
@@ -102,6 +117,8 @@ struct coh {
   struct req req;
   int tag;
   uint64_t cycle;
+  int acked;
+  int credit_freed;
   struct coh *all_prev;
   struct coh *all_next;
 };
@@ -160,6 +177,19 @@ struct pick_record {
 struct admit_check {
   struct req *req;
   uint64_t cycle;
+  int coh_need;
+};
+
+struct recent_pick {
+  uint64_t cycle;
+  uint64_t admit_cycle;
+  int write;
+};
+
+struct grant_check {
+  uint64_t cycle;
+  uint64_t granted;
+  uint64_t returned;
 };
 
 struct subch_state {
@@ -184,6 +214,25 @@ struct subch_state {
   struct admit_check checks[4];
   int check_count;
   struct fifo pend_coh;
+  int pend_coh_count;
+
+  int be_credits;
+  uint64_t be_open_cycle;
+
+  int mode;
+  int mode_seen;
+  uint64_t mode_pick_cycle;
+  uint64_t mode_run_start;
+  int batch_writes;
+  struct recent_pick recent[LMF_RECENT_PICKS];
+  int recent_count;
+
+  uint64_t coh_granted;
+  uint64_t coh_spent;
+  uint64_t coh_returned;
+  uint64_t coh_freed;
+  struct grant_check grants[LMF_GRANT_CHECKS];
+  int grant_count;
 };
 
 struct port_state {
@@ -202,6 +251,8 @@ struct port_state {
 struct counts {
   uint64_t ar, aw, w, r, b, admits, merges, forwards, picks, cmds, returns, coh_reqs, coh_rsps;
   uint64_t stale_returns, resets;
+  uint64_t mode_judged, mode_changes_judged, merges_due, forwards_due, grants_judged;
+  uint64_t acks_judged, urgent_judged;
 };
 
 struct lmf_model_state {
@@ -218,6 +269,13 @@ struct lmf_model_state {
   int bank_gap;
   int starve_threshold;
   int bank_queue_max;
+  int write_high;
+  int write_low;
+  int min_batch;
+  int mode_timeout;
+  int wait_limit;
+  int qos_prescale;
+  int qos_latency[LMF_CLASSES];
   int idle_reported;
   int tracing;
   uint64_t trace_line;
@@ -255,5 +313,22 @@ void lmf_line_retire(struct line *line);
 // Cycle bookkeeping
 int lmf_advance(int64_t cycle);
 int lmf_pick_vs_cmd(int subch_index, struct pick_record *pick, struct cmd_record *cmd);
+void lmf_count_waits(uint64_t from, uint64_t to);
+
+// Rules that follow the pick pipeline and the write buffer
+uint64_t lmf_write_eligible_from(const struct req *req);
+int lmf_lookup_sees(uint64_t pick_cycle, uint64_t admit_cycle);
+int lmf_surely_eligible(const struct subch_state *subch, const struct req *req, uint64_t from,
+                        int bank_known_ready);
+int lmf_surely_starved(const struct req *req, uint64_t from);
+
+// Credits, coherent responses and the coherent reserve
+int lmf_spend_be_credit(int subch_index, uint64_t cycle);
+int lmf_coh_credit_free(struct coh *coh, uint64_t cycle);
+int lmf_check_grants(uint64_t cycle);
+int lmf_check_coh_reserve(int subch_index, const struct admit_check *check);
+int lmf_check_rsp_order(const struct coh *answered, uint64_t cycle);
+int lmf_rob_held_lower(const struct subch_state *subch, int source, const struct req *skip,
+                       uint64_t cycle);
 
 #endif
