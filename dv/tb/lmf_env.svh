@@ -90,6 +90,7 @@ class lmf_env;
     admit_regs_t admit;
     sched_regs_t sched;
     port_regs_t  ports;
+    qos_regs_t   qos;
     map = map_regs_default();
     ports = port_regs_default();
     admit = admit_regs_default(cfg);
@@ -111,6 +112,9 @@ class lmf_env;
       lmf_model_set_rob_limit(port, admit.rob_limit[port]);
       lmf_model_set_rt_level(port, ports.rt_qos_level[port]);
     end
+    qos = qos_regs_default();
+    lmf_model_set_qos(qos.prescale, qos.latency_limit[ClassCoh], qos.latency_limit[ClassRt],
+                      qos.latency_limit[ClassBe], qos.latency_limit[ClassWr]);
   endfunction
 
   // Everything seen at one edge, in a fixed order for the model
@@ -204,8 +208,18 @@ class lmf_env;
         end
       end
     end
-    foreach (backend[subch]) backend[subch].sample_edge(now, block_reset);
+    foreach (backend[subch]) begin
+      backend[subch].sample_edge(now, block_reset);
+      if (backend[subch].vif.cmd_credit === 1'b1) begin
+        check_model(lmf_model_be_credit(subch, now), $sformatf("be credit subch %0d", subch));
+      end
+    end
     home.sample_responses(now);
+    if (sys.rst_n) begin
+      rc = lmf_model_coh_credit(int'(home.pins.grant), int'(home.credit_return),
+                                int'(home.pins.quiesce_req), now);
+      check_model(rc, "coherent credits");
+    end
     if (sys.rst_n) foreach (master[port]) master[port].sample_responses(now);
 
     if (progress_interval > 0 && now % progress_interval == 0 && now > 0) progress();

@@ -22,6 +22,9 @@ import "DPI-C" function void lmf_model_set_class(
 import "DPI-C" function void lmf_model_set_sched(
   input int write_high, input int write_low, input int min_batch, input int mode_timeout,
   input int bank_gap, input int starve_threshold, input int wait_limit, input int bank_queue_max);
+import "DPI-C" function void lmf_model_set_qos(
+  input int prescale, input int latency_coh, input int latency_rt, input int latency_be,
+  input int latency_wr);
 import "DPI-C" function void lmf_model_set_rob_limit(input int port, input int limit);
 import "DPI-C" function void lmf_model_set_rt_level(input int port, input int level);
 
@@ -63,6 +66,7 @@ import "DPI-C" function void lmf_model_be_evt(
 import "DPI-C" function void lmf_model_refresh(
   input int subch, input int rank, input int busy, input longint cycle);
 import "DPI-C" function void lmf_model_be_idle(input int subch, input int idle, input longint cycle);
+import "DPI-C" function int lmf_model_be_credit(input int subch, input longint cycle);
 
 // Coherent port
 import "DPI-C" function int lmf_model_coh_req(
@@ -70,6 +74,8 @@ import "DPI-C" function int lmf_model_coh_req(
   input bit [63:0] mask, input longint cycle);
 import "DPI-C" function int lmf_model_coh_rsp(
   input int op, input int tag, input bit [511:0] data, input int error, input longint cycle);
+import "DPI-C" function int lmf_model_coh_credit(
+  input int grant, input int credit_return, input int quiesce, input longint cycle);
 
 // Greedy FR-FCFS row-hit reference
 import "DPI-C" function void lmf_frfcfs_clear();

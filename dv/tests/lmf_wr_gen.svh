@@ -688,6 +688,9 @@ class csr_map;
       lmf_model_set_rob_limit(port, field(value[12'h148], 8 * port, 7));
       lmf_model_set_rt_level(port, field(value[12'h180], 8 * port, 4));
     end
+    lmf_model_set_qos(field(value[12'h18C], 0, 8), field(value[12'h190], 0, 8),
+                      field(value[12'h190], 8, 8), field(value[12'h190], 16, 8),
+                      field(value[12'h190], 24, 8));
   endfunction
 
   // Write a register and check PSLVERR and the error it should flag. The
