@@ -381,6 +381,93 @@ static void test_order_rules(void) {
   lmf_model_quiet(0);
 }
 
+// Credits, coherent responses and modes
+static void test_flow_rules(void) {
+  struct line_words zero, full;
+  uint8_t bytes[64];
+
+
+  printf("test_model: credits, coherent order, merges and modes\n");
+  lmf_model_quiet(1);
+  memset(&zero, 0, sizeof(zero));
+
+  // A seventeenth command needs a credit pulse
+  for (int pulse = 1; pulse >= 0; pulse--) {
+    lmf_model_init(0, 10);
+    for (int k = 0; k < 17; k++) {
+      uint64_t line = (uint64_t)k << 7;
+      lmf_model_ar(k % 3, k, line << 6, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+      lmf_model_admit(0, k, LMF_CLASS_BE, k % 3, line, 0, 0, 0, 0, k, k, 101 + k);
+    }
+    for (int k = 0; k < 17; k++) {
+      struct lmf_map map;
+      struct lmf_dram dram;
+      lmf_map_default(&map);
+      lmf_map_line(&map, (uint64_t)k << 7, &dram);
+      lmf_model_pick(0, k, LMF_TIER_REST, 0, 0, 200 + k);
+      lmf_model_be_cmd(0, 0, dram.rank, dram.bank_group, dram.bank, (int)dram.row, dram.column, k,
+                       0, 0, zero.data, zero.mask, 200 + k);
+      if (pulse && k == 15) lmf_model_be_credit(0, 200 + k);
+    }
+    lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 400);
+    EXPECT(lmf_model_error_count() == !pulse);
+  }
+
+  // Seventeen grants with no credit freed
+  lmf_model_init(0, 11);
+  for (int grant = 0; grant < 16; grant++) lmf_model_coh_credit(1, 0, 0, 100 + grant);
+  lmf_model_coh_credit(0, 1, 0, 120);
+  lmf_model_coh_credit(1, 0, 0, 121);
+  lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 130);
+  EXPECT(lmf_model_error_count() == 0);
+  lmf_model_coh_credit(1, 0, 0, 131);
+  lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 140);
+  EXPECT(lmf_model_error_count() == 1);
+
+  // A WriteAck while a ReadData has long been ready
+  lmf_model_init(0, 12);
+  for (int grant = 0; grant < 2; grant++) lmf_model_coh_credit(1, 0, 0, 90 + grant);
+  pattern(bytes, 0x33);
+  fill(&full, bytes, ~0ull);
+  lmf_model_coh_req(LMF_COH_READ_LINE, 1, LINE, zero.data, zero.mask, 100);
+  lmf_model_coh_req(LMF_COH_WRITE_FULL, 2, LINE + 2, full.data, full.mask, 101);
+  lmf_model_admit(0, 0, LMF_CLASS_COH, 3, LINE, 0, 0, 0, 0, 0, 1, 102);
+  lmf_model_admit(0, 1, LMF_CLASS_COH, 3, LINE + 2, 1, 0, 0, 0, 0, 2, 103);
+  lmf_model_pick(0, 0, LMF_TIER_COH, 0, 0, 110);
+  lmf_model_be_cmd(0, 0, 0, 2, 0, 0, 0, 0, 0, 0, zero.data, zero.mask, 110);
+  for (int k = 0; k < 64; k++) bytes[k] = lmf_init_byte(2ull << 26, k);
+  fill(&full, bytes, 0);
+  lmf_model_be_ret(0, 0, full.data, 0, 120);
+  EXPECT(lmf_model_coh_rsp(LMF_COH_WRITE_ACK, 2, zero.data, 0, 150) == 1);
+
+  // A complete write that could take a merge is passed by a second write
+  lmf_model_init(0, 13);
+  pattern(bytes, 0x44);
+  fill(&full, bytes, ~0ull);
+  lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
+  lmf_model_w(0, full.data, full.mask, 1, 103);
+  lmf_model_b(0, 1, LMF_RESP_OKAY, 106);
+  lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 110);
+  lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 112);
+  lmf_model_w(1, full.data, full.mask, 1, 113);
+  EXPECT(lmf_model_error_count() == 0);
+  lmf_model_pick(0, 0, LMF_TIER_REST, 0, 1, 130);
+  EXPECT(lmf_model_error_count() == 1);
+
+  // A merge into a pinned write, and an urgent pick with no source of urgency
+  lmf_model_init(0, 14);
+  lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
+  lmf_model_w(0, full.data, full.mask, 1, 103);
+  lmf_model_ar(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 104);
+  lmf_model_admit(0, 1, LMF_CLASS_BE, 1, LINE, 0, 0, 1, 0, 1, 2, 106);
+  lmf_model_aw(2, 3, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 107);
+  EXPECT(lmf_model_admit(0, 2, LMF_CLASS_WR, 2, LINE, 1, 1, 0, 0, 0, 3, 109) == 1);
+  EXPECT(lmf_model_pick(0, 1, LMF_TIER_URGENT, 1, 0, 112) == 1);
+  lmf_model_quiet(0);
+}
+
 int main(void) {
   test_map();
   test_pattern();
@@ -390,6 +477,7 @@ int main(void) {
   test_merge_and_forward();
   test_reset();
   test_order_rules();
+  test_flow_rules();
   printf("test_model: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }
