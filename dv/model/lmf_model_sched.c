@@ -51,11 +51,20 @@ static uint64_t row_open_throughout(const struct bank_state *bank, uint32_t row,
 static int bank_ready_since(const struct subch_state *subch, const struct req *req, uint64_t from) {
   const struct bank_state *bank = &subch->bank[req->bank];
   int rank = req->dram.rank;
+  if (subch->refresh_high[rank]) return 0;
+
+  // Add a refresh that overlaps the busy time, because the specification leaves open
+  // whether the countdown runs during refresh
   if (bank->events > 0) {
     const struct bank_event *newest = &bank->history[(bank->events - 1) % LMF_BANK_HISTORY];
-    if (newest->cycle + (uint64_t)newest->busy + LMF_BANK_MARGIN > from) return 0;
+    uint64_t ready = newest->cycle + (uint64_t)newest->busy;
+    if (subch->refresh_ever[rank] && subch->refresh_fall[rank] >= newest->cycle &&
+        subch->refresh_rise[rank] <= ready)
+      ready += subch->refresh_fall[rank] - (subch->refresh_rise[rank] > newest->cycle
+                                                ? subch->refresh_rise[rank]
+                                                : newest->cycle);
+    if (ready + LMF_BANK_MARGIN > from) return 0;
   }
-  if (subch->refresh_high[rank]) return 0;
   if (subch->refresh_ever[rank] && subch->refresh_fall[rank] + LMF_BANK_MARGIN > from) return 0;
   if (bank->picked_ever && bank->last_pick + (uint64_t)lmf_state.bank_gap + LMF_BANK_MARGIN > from)
     return 0;
@@ -65,9 +74,10 @@ static int bank_ready_since(const struct subch_state *subch, const struct req *r
 // ---------------------------------------------------------------------------
 // Rules that move with the pick pipeline
 
-// Requests from one port: B is the first port event that shows a write's data in the write
-// buffer, and the write is eligible from the cycle after its last beat. Coherent write data
-// passes the same write port with no port event to show it, so it is never known.
+// Interface specification, Requests from one port: B is the first port event that shows a
+// write's data in the write buffer, and the write is eligible from the cycle after its last
+// beat. Coherent write data passes the same write port with no port event to show it, so it
+// is never known.
 uint64_t lmf_write_eligible_from(const struct req *req) {
   if (req->source == LMF_SOURCE_COH || !req->buffered_cycle) return 0;
   return req->buffered_cycle + LMF_WBUF_LAG;
@@ -156,11 +166,49 @@ void lmf_count_waits(uint64_t from, uint64_t to) {
 // ---------------------------------------------------------------------------
 // Picks
 
-static int check_tier(int subch_index, struct req *req, int tier, uint64_t cycle) {
+// Tell whether pick events showed this mode in every cycle of the window. An entry qualifies
+// in the mode of a cycle before select, so only then is the mode of the window known.
+static int mode_settled(const struct subch_state *subch, int mode, uint64_t cycle) {
+  uint64_t from = cycle > LMF_PIPE_WINDOW ? cycle - LMF_PIPE_WINDOW : 0;
+  if (!from || !subch->mode_seen || mode != subch->mode) return 0;
+  return cycle == subch->mode_pick_cycle + 1 && subch->mode_run_start <= from;
+}
+
+// Tell whether another entry of the bank could be urgent, which masks the bank's row hits
+static int bank_may_mask(const struct subch_state *subch, const struct req *req, uint64_t cycle) {
+  for (int e = 0; e < LMF_ENTRIES; e++) {
+    const struct req *other = subch->entry[e];
+    if (other && other != req && !other->forwarded && other->bank == req->bank &&
+        urgency_possible(other, cycle))
+      return 1;
+  }
+  return 0;
+}
+
+// Tell whether the entry surely sat in the row-hit tier through the window: the bank's last
+// event opened its row well before the window, clear of the entry's admission and of any
+// refresh of its rank, which may close the row
+static int surely_row_hit(const struct subch_state *subch, const struct req *req, uint64_t cycle) {
+  const struct bank_state *bank = &subch->bank[req->bank];
+  uint64_t event_cycle;
+  if (cycle <= LMF_PIPE_WINDOW + 4) return 0;
+  event_cycle = row_open_throughout(bank, req->dram.row, cycle - LMF_PIPE_WINDOW - 4, cycle);
+  if (!event_cycle)
+    return 0;
+  if (req->admit_cycle + 4 > event_cycle && req->admit_cycle < event_cycle + LMF_PIPE_WINDOW)
+    return 0;
+  if (subch->refresh_ever[req->dram.rank] &&
+      (subch->refresh_high[req->dram.rank] || subch->refresh_fall[req->dram.rank] >= event_cycle))
+    return 0;
+  return 1;
+}
+
+static int check_tier(int subch_index, struct req *req, int tier, int mode, uint64_t cycle) {
   struct subch_state *subch = &lmf_state.subch[subch_index];
   const char *where = lmf_where_subch(subch_index);
   const struct bank_state *bank = &subch->bank[req->bank];
   uint64_t from = cycle > LMF_PIPE_WINDOW ? cycle - LMF_PIPE_WINDOW : 0;
+  int settled;
   int errors = 0;
 
   // Check the tiers the entry can belong to
@@ -219,7 +267,9 @@ static int check_tier(int subch_index, struct req *req, int tier, uint64_t cycle
                          req->entry, req->bank, req->dram.row, (unsigned long long)event_cycle);
   }
 
-  // Look for surely eligible entries of a higher tier, or older ones of this tier
+  // Look for surely eligible entries of a higher tier, or older ones of this tier. An AXI
+  // entry of the settled mode's own kind is allowed whatever else is pending.
+  settled = mode_settled(subch, mode, cycle);
   for (int e = 0; e < LMF_ENTRIES; e++) {
     struct req *other = subch->entry[e];
     int other_tier;
@@ -229,18 +279,20 @@ static int check_tier(int subch_index, struct req *req, int tier, uint64_t cycle
       other_tier = LMF_TIER_URGENT;
     else if (other->cls == LMF_CLASS_COH)
       other_tier = LMF_TIER_COH;
+    else if (settled && other->write == mode && !bank_may_mask(subch, other, cycle))
+      other_tier = surely_row_hit(subch, other, cycle) ? LMF_TIER_HIT : LMF_TIER_REST;
     else
       continue;
     if (other_tier < tier)
       errors += lmf_fail(cycle, where,
                          "entry %d picked from the %s tier while entry %d (%s tier) was "
-                         "eligible since cycle %llu",
+                         "eligible since cycle %llu (Interface specification, Scheduling)",
                          req->entry, lmf_tier_name[tier], e, lmf_tier_name[other_tier],
                          (unsigned long long)from);
     else if (other_tier == tier && other->seq < req->seq)
       errors += lmf_fail(cycle, where,
                          "entry %d picked from the %s tier while older entry %d of that tier "
-                         "was eligible since cycle %llu",
+                         "was eligible since cycle %llu (Interface specification, Scheduling)",
                          req->entry, lmf_tier_name[tier], e, (unsigned long long)from);
   }
   return errors;
@@ -295,16 +347,13 @@ static int pending_upper_bound(const struct subch_state *subch, uint64_t since) 
 
 // Scheduling, Modes: in read mode writes pass only while no read is pending, in write mode
 // reads only while no write is pending. Urgent, coherent and forwarded picks pass in both.
-// An entry qualifies in the mode of a cycle before select, so the check waits until pick
-// events have shown the same mode in every cycle of the window.
 static int check_mode_allows(int subch_index, const struct req *req, int tier, int mode,
                              uint64_t cycle) {
   struct subch_state *subch = &lmf_state.subch[subch_index];
   uint64_t from = cycle > LMF_PIPE_WINDOW ? cycle - LMF_PIPE_WINDOW : 0;
   const struct req *blocker;
   if (tier == LMF_TIER_URGENT || req->cls == LMF_CLASS_COH || req->forwarded || !from) return 0;
-  if (req->write == mode || !subch->mode_seen || mode != subch->mode) return 0;
-  if (cycle != subch->mode_pick_cycle + 1 || subch->mode_run_start > from) return 0;
+  if (req->write == mode || !mode_settled(subch, mode, cycle)) return 0;
   lmf_state.count.mode_judged++;
   blocker = surely_pending(subch, !req->write, from, req, NULL);
   if (!blocker) return 0;
@@ -466,7 +515,7 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
                          "entry %d picked while rank %d has been in refresh since cycle %llu",
                          entry, rank, (unsigned long long)subch->refresh_rise[rank]);
   }
-  errors += check_tier(subch_index, req, tier, (uint64_t)cycle);
+  errors += check_tier(subch_index, req, tier, mode, (uint64_t)cycle);
   errors += check_mode_allows(subch_index, req, tier, mode, (uint64_t)cycle);
   errors += check_mode_change(subch_index, mode, (uint64_t)cycle);
   errors += check_due_merges(subch_index, req, (uint64_t)cycle);

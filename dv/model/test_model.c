@@ -468,6 +468,90 @@ static void test_flow_rules(void) {
   lmf_model_quiet(0);
 }
 
+// Admit read k of subchannel 0 on its own bank, from port k % 3
+static void bank_read(int k, int64_t cycle) {
+  uint64_t line = (uint64_t)k << 7;
+  lmf_model_ar(k % 3, k, (int64_t)(line << 6), 0, 6, LMF_BURST_INCR, 0, 2, 0, cycle - 2);
+  lmf_model_admit(0, k, LMF_CLASS_BE, k % 3, (int64_t)line, 0, 0, 0, 0, k, k, cycle);
+}
+
+// Pick entry k and send its command
+static int bank_pick(int k, int write, int tier, int mode, int64_t cycle) {
+  struct lmf_map map;
+  struct lmf_dram dram;
+  struct line_words words;
+  uint8_t bytes[64];
+  int errors;
+  pattern(bytes, (uint8_t)k);
+  fill(&words, bytes, write ? ~0ull : 0);
+  lmf_map_default(&map);
+  lmf_map_line(&map, (uint64_t)k << 7, &dram);
+  errors = lmf_model_pick(0, k, tier, 0, mode, cycle);
+  errors += lmf_model_be_cmd(0, write, dram.rank, dram.bank_group, dram.bank, (int)dram.row,
+                             dram.column, write ? 0 : k, 0, 0, words.data, words.mask, cycle);
+  return errors;
+}
+
+// Admit a full write of port 0 as entry k, with its W beat and B
+static void bank_write(int k, int64_t cycle) {
+  struct line_words full;
+  uint8_t bytes[64];
+  uint64_t line = (uint64_t)k << 7;
+  pattern(bytes, (uint8_t)k);
+  fill(&full, bytes, ~0ull);
+  lmf_model_aw(0, 0x40 + k, (int64_t)(line << 6), 0, 6, LMF_BURST_INCR, 0, 2, 0, cycle - 2);
+  lmf_model_admit(0, k, LMF_CLASS_WR, 0, (int64_t)line, 1, 0, 0, 0, 0, 0x40 + k, cycle);
+  lmf_model_w(0, full.data, full.mask, 1, cycle + 1);
+  lmf_model_b(0, 0x40 + k, LMF_RESP_OKAY, cycle + 3);
+}
+
+static void test_mode_rules(void) {
+  struct line_words zero;
+
+  printf("test_model: wait limit, row-hit rivals and modes\n");
+  lmf_model_quiet(1);
+  memset(&zero, 0, sizeof(zero));
+
+  // A coherent read eligible for wait_limit cycles must come from the urgent tier
+  lmf_model_init(0, 20);
+  lmf_model_set_sched(32, 8, 8, 128, 4, 16, 20, 16);
+  lmf_model_coh_req(LMF_COH_READ_LINE, 1, 0, zero.data, zero.mask, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_COH, 3, 0, 0, 0, 0, 0, 0, 1, 102);
+  EXPECT(bank_pick(0, 0, LMF_TIER_COH, 0, 200) == 1);
+
+  // An eligible row hit of the read mode outranks a rest pick once the mode is settled
+  lmf_model_init(0, 21);
+  for (int k = 1; k <= 10; k++) bank_read(k, 100 + k);
+  lmf_model_be_evt(0, 0, 2, 1, 1, 0, 0, 150);
+  for (int k = 1; k <= 8; k++) EXPECT(bank_pick(k, 0, LMF_TIER_REST, 0, 200 + k) == 0);
+  EXPECT(bank_pick(9, 0, LMF_TIER_REST, 0, 209) == 1);
+
+  // A read picked in a settled write mode while a write could be picked
+  lmf_model_init(0, 22);
+  for (int k = 1; k <= 10; k++) bank_read(k, 100 + k);
+  bank_write(11, 120);
+  for (int k = 1; k <= 8; k++) EXPECT(bank_pick(k, 0, LMF_TIER_REST, 1, 200 + k) == 0);
+  EXPECT(bank_pick(9, 0, LMF_TIER_REST, 1, 209) == 1);
+
+  // Write mode starting with few entries, a read pending and no old write
+  lmf_model_init(0, 23);
+  lmf_model_set_sched(32, 8, 8, 1000, 4, 16, 512, 16);
+  for (int k = 1; k <= 3; k++) bank_read(k, 100 + k);
+  bank_write(11, 120);
+  EXPECT(bank_pick(1, 0, LMF_TIER_REST, 0, 200) == 0);
+  EXPECT(bank_pick(11, 1, LMF_TIER_REST, 1, 201) == 1);
+
+  // Write mode ending after one write pick while another write is pickable
+  lmf_model_init(0, 24);
+  lmf_model_set_sched(32, 8, 8, 1000, 4, 16, 512, 16);
+  for (int k = 1; k <= 3; k++) bank_read(k, 100 + k);
+  bank_write(11, 120);
+  bank_write(12, 125);
+  EXPECT(bank_pick(11, 1, LMF_TIER_REST, 1, 200) == 0);
+  EXPECT(bank_pick(1, 0, LMF_TIER_REST, 0, 201) == 1);
+  lmf_model_quiet(0);
+}
+
 int main(void) {
   test_map();
   test_pattern();
@@ -478,6 +562,7 @@ int main(void) {
   test_reset();
   test_order_rules();
   test_flow_rules();
+  test_mode_rules();
   printf("test_model: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }
