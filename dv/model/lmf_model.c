@@ -982,8 +982,8 @@ static int check_merge_forward(int subch_index, struct req *req, struct req *tai
                          target->entry, (unsigned long long)req->line_addr);
     if (target->pins > 0)
       errors += lmf_fail(cycle, where,
-                         "write merged into entry %d of line 0x%llx while %d forwarded reads pin it "
-                         "(Ordering, Merging)",
+                         "write merged into entry %d of line 0x%llx while %d forwarded reads pin "
+                         "it (Ordering, Merging)",
                          target->entry, (unsigned long long)req->line_addr, target->pins);
     if (lmf_surely_starved(target, lookup - LMF_URGENT_SLACK))
       errors += lmf_fail(cycle, where,

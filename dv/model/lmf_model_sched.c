@@ -273,7 +273,8 @@ static int check_tier(int subch_index, struct req *req, int tier, int mode, uint
   for (int e = 0; e < LMF_ENTRIES; e++) {
     struct req *other = subch->entry[e];
     int other_tier;
-    if (!other || other == req || !lmf_surely_eligible(subch, other, from, other->bank == req->bank))
+    if (!other || other == req ||
+        !lmf_surely_eligible(subch, other, from, other->bank == req->bank))
       continue;
     if (surely_urgent(other, from))
       other_tier = LMF_TIER_URGENT;
