@@ -53,14 +53,23 @@ int lmf_coh_credit_free(struct coh *coh, uint64_t cycle) {
   return 0;
 }
 
+// Interface specification, Coherent port: a grant may still come in the first cycle of the
+// quiesce request, and never later while it stays high
 int lmf_model_coh_credit(int grant, int credit_return, int quiesce, int64_t cycle) {
   int errors = lmf_advance(cycle);
-  (void)quiesce;
+  int held_quiesce = quiesce && lmf_state.quiesce_seen &&
+                     lmf_state.quiesce_cycle + 1 == (uint64_t)cycle;
   if (lmf_state.build_min) return errors;
+  lmf_state.quiesce_seen = !!quiesce;
+  lmf_state.quiesce_cycle = (uint64_t)cycle;
   for (int s = 0; s < LMF_SUBCH; s++) {
     struct subch_state *subch = &lmf_state.subch[s];
     if ((credit_return >> s) & 1) subch->coh_returned++;
     if (!((grant >> s) & 1)) continue;
+    if (held_quiesce)
+      errors += lmf_fail(cycle, lmf_where_subch(s),
+                         "coherent credit granted while coh_quiesce_req has been high since an "
+                         "earlier cycle (Interface specification, Coherent port)");
     subch->coh_granted++;
     if (subch->grant_count < LMF_GRANT_CHECKS) {
       struct grant_check *check = &subch->grants[subch->grant_count++];

@@ -277,6 +277,8 @@ struct lmf_model_state {
   int qos_prescale;
   int qos_latency[LMF_CLASSES];
   int idle_reported;
+  int quiesce_seen;
+  uint64_t quiesce_cycle;
   int tracing;
   uint64_t trace_line;
   struct subch_state subch[LMF_SUBCH];

@@ -424,6 +424,12 @@ static void test_flow_rules(void) {
   lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 140);
   EXPECT(lmf_model_error_count() == 1);
 
+  // A grant in the first cycle of the quiesce request only
+  lmf_model_init(0, 15);
+  lmf_model_coh_credit(0, 0, 0, 100);
+  EXPECT(lmf_model_coh_credit(1, 0, 1, 101) == 0);
+  EXPECT(lmf_model_coh_credit(2, 0, 1, 102) == 1);
+
   // A WriteAck while a ReadData has long been ready
   lmf_model_init(0, 12);
   for (int grant = 0; grant < 2; grant++) lmf_model_coh_credit(1, 0, 0, 90 + grant);
