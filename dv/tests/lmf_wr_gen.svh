@@ -670,6 +670,7 @@ class csr_map;
     bit [31:0] watermark = value[12'h160];
     bit [31:0] timeout = value[12'h164];
     bit [31:0] bank = value[12'h168];
+    bit [31:0] latency = value[12'h190];
     env.line_ref.regs = map;
     lmf_model_set_map(map.subch_bit, map.rank_bit[0], map.bank_group_bit[0], map.bank_group_bit[1],
                       map.bank_group_bit[2], map.bank_bit[0], map.bank_bit[1], map.column_bit[0],
@@ -688,9 +689,8 @@ class csr_map;
       lmf_model_set_rob_limit(port, field(value[12'h148], 8 * port, 7));
       lmf_model_set_rt_level(port, field(value[12'h180], 8 * port, 4));
     end
-    lmf_model_set_qos(field(value[12'h18C], 0, 8), field(value[12'h190], 0, 8),
-                      field(value[12'h190], 8, 8), field(value[12'h190], 16, 8),
-                      field(value[12'h190], 24, 8));
+    lmf_model_set_qos(field(value[12'h18C], 0, 8), field(latency, 0, 8), field(latency, 8, 8),
+                      field(latency, 16, 8), field(latency, 24, 8));
   endfunction
 
   // Write a register and check PSLVERR and the error it should flag. The
