@@ -26,7 +26,7 @@ First review
        in a freed or reused line and the write is lost after an OKAY B.
      - critical
      - A merge sets ``merge_pending`` on the target until the merged line's last
-       beat is written. Qualify and select both mask it.
+       beat is written. The select stage masks it.
      - ``wr_same_line``, ``wr_same_cycle``, ``coh_random``; assertions in the
        hazard unit on merges into incomplete targets
    * - After reset the home node holds all 32 credits and sends nothing. IDLE

@@ -307,14 +307,17 @@ Where requests meet
      - Order free; the read sees the write exactly when it was admitted after it
    * - A read fully covered by a pending write (default build)
      - The read is served from the write buffer (forwarded, seen on the admit
-       event) with the write's data; the result is the same as through DRAM
+       event) with the write's data; the result is the same as through DRAM.
+       A write that the scheduler may pick in the cycle of the read's
+       admission does not forward, and the read waits for it and reads DRAM
    * - A read partly covered by a pending partial write
      - The read waits for the write to reach the back end and reads DRAM; the
        result per byte is as the ordering rule above says
    * - A write to a line whose newest pending request is a complete write
      - Merged into that write (seen on the admit event), unless the target is
-       pinned by a forwarded read, awaiting merged data or starvation-urgent;
-       then it takes its own entry behind it
+       pinned by a forwarded read, awaiting merged data, starvation-urgent or
+       one that the scheduler may pick in the cycle of the admission; then it
+       takes its own entry behind it
    * - Reads (or writes) of one port and one AXI ID with AxCACHE[1] = 0
        (non-modifiable), one subchannel
      - Dispatched in admission order. Reads and writes are ordered separately,

@@ -46,7 +46,9 @@ Cycle numbering
 Cycles are numbered by the clock edge that ends them. A read accepted on AR at
 edge 0 is split and mapped in cycle 1, admitted in cycle 2, qualified in
 cycle 3, tiered in cycle 4 and selected in cycle 5, and the back end samples the
-command at edge 6.
+command at edge 6. A write whose only W beat comes with its AW takes the same
+cycles. Its beat is written at edge 3, so ``data_complete`` is high in cycle 4,
+before the write reaches the select stage.
 
 ====  =========================================================================
 Edge  What is registered
@@ -55,10 +57,19 @@ Edge  What is registered
 1     Line request in the port's per-subchannel queue; ring slot written
 2     ``alloc`` (entry written, hazard state, age row, class count)
 3     Qualify vector; a W beat steered from ``alloc`` is written this edge
-4     Tier vector
-5     ``pick`` and the dispatch register; the write-buffer read is clocked
-6     Back end samples ``be_cmd`` (its data comes from the write-buffer read)
+4     Tier vector and the candidate vector
+5     Select: scheduler valid bit, credits, dispatch register, write-buffer read
+      address and ``pick``
+6     Back end samples ``be_cmd``; the other units act on ``pick``
 ====  =========================================================================
+
+The select stage and the units around it meet only through registers. Qualify
+and select read no combinational signal of another unit, and the select
+result (``pick_now``) changes nothing outside the scheduler except the
+write-buffer read address. Every other unit acts on ``pick`` in the cycle
+after the select, so a pick costs the rest of the subchannel one cycle of
+delay. The same-line consequences are given in the ordering description
+(``ordering.rst``).
 
 Signals between units
 ---------------------
@@ -86,12 +97,45 @@ Allocation
   line. The hazard unit writes its own state at the same edge from ``lookup``.
 
 Pick
-  ``pick_now`` is the combinational result of the select stage; the pick takes
-  effect at the edge ending that cycle. ``pick`` is its registered copy and is
-  the pick event. At that edge admission frees the entry, the hazard unit
-  releases the successors and drops pins, bank tracking marks the bank busy for
-  ``bank_gap`` cycles and lowers the bank's count. A lookup in the same cycle
-  treats the picked entry as gone.
+  ``pick_now`` is the combinational result of the select stage in the select
+  cycle. At the edge that ends it, the scheduler clears the entry's valid bit,
+  takes the back-end or forward credit, loads the dispatch register and
+  registers ``pick``. ``pick`` is the pick event, and every other unit acts on
+  it at the edge that ends the following cycle, as the table below gives. The
+  select stage does not see a pick again: the entry's valid bit is already low,
+  and the last pick's bank is held closed by the scheduler's own bank-gap
+  counters.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Unit
+       - Acts on ``pick`` (edge ending the cycle after the select)
+     * - Admission
+       - Sets the entry in the pool free list and lowers its class count. The
+         entry can be allocated by a lookup in the next cycle.
+     * - Hazard unit
+       - Clears the entry from the CAM, releases its line and order successors
+         and lowers the pin count of a forwarded read's source. A lookup in
+         the cycle that ``pick`` is valid treats the entry as gone.
+     * - Bank tracking
+       - Clears the entry, lowers the bank's counts and, for a pick that is
+         not forwarded, raises the bank's ready counter to ``bank_gap`` - 1,
+         so that the bank reads ready in the same cycle as if it had been
+         raised to ``bank_gap`` at the select edge.
+     * - Scheduler
+       - Counts a write or read pick in the mode unit (batch count and the
+         served term of the wait timer) and starts the bank gap. The wait
+         and starvation counters of an entry clear at every edge at which it
+         is neither valid nor being allocated.
+     * - Write buffer
+       - Returns the byte mask of the line read at the select edge.
+
+Candidates
+  ``select_candidate[e]`` is registered with the tier vector and is high when
+  entry ``e`` is a candidate of any tier in the next cycle's select stage. The
+  hazard unit refuses merges into and forwards from such an entry, because the
+  select stage can pick it in the cycle of the lookup.
 
 Write data
   A writer offers a beat (``wbuf_wr``: entry, data, strobe, ``last``) with a
@@ -101,16 +145,22 @@ Write data
   is high from the next cycle until entry ``e`` is allocated to a new write. An
   allocation clears the line's byte enables; a beat written at the same edge is
   kept. A merge sets ``merge_pending`` of the target in the hazard unit at the
-  merge's ``alloc`` edge; it clears when the merged line's last beat is written.
-  A write entry is pickable only while ``data_complete`` (or ``complete_now``)
-  is set and ``merge_pending`` is clear.
+  merge's ``alloc`` edge; it clears at the edge at which the merged line's last
+  beat is written (``complete_now``, which goes to the hazard unit only).
+  Qualify does not wait for write data. The select stage picks a write only
+  while its registered ``data_complete`` is set and its registered
+  ``merge_pending`` is clear, so a write is picked at the earliest in the
+  cycle after its last beat is written.
 
 Write-buffer read
-  In the select cycle the scheduler drives the read address: the entry of a
-  picked write, or the source entry of a picked forwarded read. Data and byte
-  enables appear in the next cycle and go straight into ``be_cmd`` or the
-  forward path. A read and a write of one line in the same cycle return the
-  written bytes from the write buffer's own bypass.
+  In the select cycle the scheduler drives the read address of the line RAM:
+  the entry of a picked write, or the source entry of a picked forwarded read.
+  The address is registered in the RAM macro and is the data half of the
+  dispatch register. In the next cycle the write buffer returns the RAM data
+  and the line's byte enables, selected by ``pick``, and both go straight into
+  ``be_cmd`` or the forward path. No beat can be written into a line at the
+  edge at which it is read (see the ordering description), so the write buffer
+  has no read bypass.
 
 Credits
   The scheduler holds ``be_credits`` back-end credits, loaded when ``be_open``

@@ -18,15 +18,70 @@ read after read). Each entry holds a pointer to its predecessor, and the newest
 entry of the line carries the tail bit. A new entry takes the line's tail as
 its predecessor and becomes the tail.
 
-An entry is blocked while its predecessor is in the pool. At the edge where the
-predecessor is picked, the predecessor leaves the CAM and the successor is
-released, so the successor can qualify in the next cycle. The back end performs
-the commands of one line in the order it receives them, and the chain makes
-that order the admission order.
+An entry is blocked while its predecessor is in the CAM. The hazard unit acts
+on the registered pick (``pick``), one cycle after the select stage picked the
+predecessor, and releases the successor at the edge that ends that cycle. The
+successor can qualify two cycles after the predecessor's select cycle and be
+picked at the earliest four cycles after it. The back end performs the
+commands of one line in the order it receives them, and the chain makes that
+order the admission order.
 
-A lookup in the cycle of a pick treats the picked entry as gone. It is then
-neither a predecessor, a merge target nor a forwarding source. A request
-admitted in that cycle behind a picked tail has no predecessor.
+Pick timing on one line
+-----------------------
+
+Cycle P is the cycle in which the select stage picks entry T (``pick_now``).
+``pick`` names T in cycle P+1. The table gives what a request that meets T
+sees. The rules are those of the next sections.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle P (T selected)
+     - Cycle P+1 (``pick`` names T)
+     - Cycle P+2 and later
+   * - Lookup of T's line, T the tail
+     - T is still in the CAM and is the predecessor of the new entry. T is a
+       select candidate, so no merge into T and no forward from T
+     - T is gone. The new entry has no predecessor unless another entry of
+       the line was admitted behind T
+     - T is gone
+   * - Successor of T (line or order token)
+     - Blocked
+     - Blocked. Released at the edge ending this cycle
+     - Qualifies in P+2, tiered in P+3, picked in P+4 at the earliest
+   * - Write W pinned by forwarded read T
+     - Pinned. T's source line is read at the edge ending this cycle
+     - Pinned, and no merge into W. The pin drops at the edge ending this
+       cycle
+     - W qualifies in P+2 and is picked in P+4 at the earliest
+   * - Entry T's pool slot
+     - The scheduler's valid bit drops at the edge ending this cycle
+     - Not yet free to admission. The free list, the class count and the bank
+       counts take T out at the edge ending this cycle
+     - T can be allocated by a lookup in P+2. The new occupant is valid in
+       the scheduler at the edge ending P+3 and is written into the age
+       matrix at that edge
+   * - Bank of T (not forwarded)
+     - Credit taken
+     - No pick to the bank. The tier stage closes it while the scheduler's
+       own gap counter runs
+     - The bank reopens for select ``bank_gap`` + 1 cycles after P at the
+       earliest. Bank tracking reports it ready to qualify in cycle P +
+       ``bank_gap`` + 1, as before the change
+   * - Last-to-bank hint of T's command
+     - Set when the bank's count, with this cycle's allocation added and the
+       entry named by ``pick`` taken out, is one
+     -
+     -
+   * - Wait and starvation counters of T
+     - Count as usual
+     - Cleared (T is neither valid nor allocated)
+     - Cleared until T's next allocation cycle
+
+A write in the pool that is a select candidate in the lookup cycle is treated
+like a tail picked in cycle P: the new request chains behind it. This costs a
+merge or a forward, never the order.
 
 Merging
 -------
@@ -37,16 +92,25 @@ hold in the admission cycle:
 * the tail is a write whose data is complete (``data_complete``),
 * the tail is not pinned by a forwarded read,
 * the tail is not waiting for the data of an earlier merge (``merge_pending``),
-* the tail is not starvation-urgent, and
+* the tail is not starvation-urgent,
+* the tail is not a select candidate (``select_candidate``), and
 * neither the new write nor the tail is non-modifiable (AxCACHE[1] = 0).
+
+The select stage reads only registered state, so it cannot see a merge in the
+cycle of the lookup. A merge into a write that the select stage picks in that
+cycle would land in a line that has already been read for dispatch. The
+hazard unit therefore refuses any target that is a candidate of the select
+stage in the lookup cycle. A tail that was picked in the cycle before is
+already gone from the lookup's view, and a write that is not a candidate
+cannot be picked in the lookup cycle.
 
 A merged write takes no entry. ``merge_pending`` of the target is set at the
 merge's allocation edge and cleared at the edge where the merged write's last
 beat is written into the target's line (``complete_now`` of the target). While
-it is set the target is neither merged into again nor used for forwarding, and
-it is picked at the earliest in the cycle in which that last beat is written,
-because the write buffer's bypass then returns the beat to the dispatch read.
-The select stage must mask its candidates with the live ``merge_pending``,
+it is set the target is neither merged into again nor used for forwarding. The
+target is picked at the earliest in the cycle after that last beat is written,
+so no beat is ever written into a line at the edge at which it is read. The
+select stage must mask its candidates with the registered ``merge_pending``,
 because a merge can land after the target has qualified.
 
 Forwarding
@@ -54,14 +118,20 @@ Forwarding
 
 In builds with forwarding, a read is served from the write buffer when its
 line's tail is a write with complete data, all 64 byte enables set, no
-pending merge and no starvation urgency, and the read is modifiable. The read
-takes a pool entry and a ROB line, is marked forwarded, and does not join the
-chain. It pins the write until the read is picked. Several forwarded reads can
-pin one write, and the pin count falls only at the pick of one of them.
+pending merge, no starvation urgency and no select candidacy, and the read is
+modifiable. The read takes a pool entry and a ROB line, is marked forwarded,
+and does not join the chain. It pins the write until the read's registered
+pick. Several forwarded reads can pin one write, and the pin count falls only
+at the registered pick of one of them.
 
-A pin still counts during the cycle in which its read is picked. The read takes
-the write-buffer line at that edge, and a coherent write that merged in the
-same cycle would write its data at the same edge.
+A forward from a write that the select stage picks in the lookup cycle would
+pin an entry that is already dispatched and about to be freed, and the read
+would later return the line of the entry's next occupant. The candidate rule
+above prevents it.
+
+A pin counts until the edge that ends the cycle of its read's registered
+pick. The read takes the write-buffer line at its select edge, one cycle
+earlier, and no merge can land in the pinned line before then.
 
 Forwarded reads need no bank, are allowed in either mode, sit in the row-hit
 tier and are never blocked by starvation. Their forward-buffer slot is a credit
@@ -100,13 +170,14 @@ Registered outputs
      - Timing
    * - ``blocked[e]``
      - Entry ``e`` waits for its line predecessor or its order predecessor
-     - Falls the cycle after the predecessor's pick edge
+     - Falls two cycles after the predecessor's select cycle
    * - ``pinned[e]``
      - At least one forwarded read holds write ``e``
-     - Falls the cycle after the last pinning read's pick edge
+     - Falls two cycles after the last pinning read's select cycle
    * - ``merge_pending[e]``
      - Write ``e`` waits for the data of a merged write
-     - Set from the cycle after the merge, cleared after the merged last beat
+     - Set from the cycle after the merge, clear from the cycle after the
+       merged last beat is written
    * - ``raw_blocked_reads``
      - Reads whose line predecessor is a write
      - Counts the entries of the previous cycle
@@ -146,10 +217,36 @@ per-request watchdog and the reference model checking the data.
      - Expected outcome
    * - Select masks ``merge_pending``
      - Complete write W to line L qualifies. A second write to L merges into W
-       in the next cycle and its W beat is held for 5 to 20 cycles
+       in the next cycle, before W is a select candidate, and its W beat is
+       held for 5 to 20 cycles
      - W is dispatched before the merged beat lands, and the merged write is
        lost
      - W waits for the merged beat, and a later read of L returns the bytes of
+       both writes
+   * - Select masks ``data_complete``
+     - Write W to line L whose W beat is held back. Repeat with the beat
+       written 2, 3 and 4 cycles after W's admission, so that the last beat
+       lands before, in and after W's first select cycle
+     - W is dispatched without its data (qualify no longer waits for it)
+     - W is picked at the earliest in the cycle after its beat is written,
+       and a later read of L returns W's data
+   * - No forward from a select candidate
+     - Full-line write W to line L with its data, into an idle block. A read
+       of L is admitted in W's select cycle (AR three cycles after W's AW
+       and W beat, on another port)
+     - The read pins W, which is dispatched and freed in the same cycle. The
+       read later returns the line of the entry's next occupant
+     - The read chains behind W and returns W's data from DRAM. Repeat with
+       the read admitted one and two cycles earlier (forwarded from W, W
+       picked after the read) and one cycle later (W gone, the read has no
+       predecessor)
+   * - No merge into a select candidate (build without forwarding)
+     - Complete write W to line L, into an idle block. A partial write to L
+       is admitted in W's select cycle
+     - The partial write merges into W after W's line was read for dispatch,
+       and its bytes are lost after an OKAY B
+     - The partial write takes its own entry behind W and is dispatched four
+       cycles after W at the earliest. A later read of L returns the bytes of
        both writes
    * - Forward credit taken at select
      - A full-line write W is complete. Two reads of its line follow in

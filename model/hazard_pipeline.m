@@ -22,6 +22,8 @@ const
   UrgentRefusesMerge: true;
   ForwardRefusesNonmod: true;
   StarveNeedsPickable: true;
+  RefuseCandidates: true;
+  SelectMasksData: true;
 
 type
   Entry: 0..NumEntries - 1;
@@ -75,10 +77,18 @@ var
   mode_wait: 0..ModeTimeout;
   quiet: 0..QuietBound;
   fwd_used: 0..FwdSlots;
+  -- registered pick, still in the CAM until the edge that ends its cycle
+  pick_reg: EntryCount;
 
 function in_mask(m: Mask; b: ByteIndex): boolean;
 begin
   return (b = 0 & (m = 1 | m = 3)) | (b = 1 & (m = 2 | m = 3));
+end;
+
+-- The scheduler's own valid bit drops at the select edge
+function sched_valid(e: Entry): boolean;
+begin
+  return entries[e].valid & (pick_reg = NumEntries | pick_reg != e);
 end;
 
 function pins(e: Entry): EntryCount;
@@ -104,56 +114,66 @@ begin
 end;
 
 -- Write with its data in, free to dispatch apart from bank and mode
-function write_pickable(e: Entry; beat: EntryCount): boolean;
+function write_pickable(e: Entry): boolean;
 begin
-  return entries[e].valid & entries[e].write & !blocked(e)
-    & (entries[e].data_complete | beat = e) & !entries[e].merge_pending
-    & pins(e) = 0;
+  return sched_valid(e) & entries[e].write & !blocked(e)
+    & entries[e].data_complete & !entries[e].merge_pending & pins(e) = 0;
 end;
 
 function read_pending(): boolean;
 begin
   return exists e: Entry do
-    entries[e].valid & !entries[e].write & !entries[e].forwarded
+    sched_valid(e) & !entries[e].write & !entries[e].forwarded
   endexists;
 end;
 
-function write_pending(beat: EntryCount): boolean;
+function write_pending(): boolean;
 begin
   if ModeIgnoresUnpickable then
-    return exists e: Entry do write_pickable(e, beat) endexists;
+    return exists e: Entry do write_pickable(e) endexists;
   endif;
-  return exists e: Entry do entries[e].valid & entries[e].write endexists;
+  return exists e: Entry do sched_valid(e) & entries[e].write endexists;
 end;
 
-function mode_allows(e: Entry; beat: EntryCount): boolean;
+function mode_allows(e: Entry): boolean;
 begin
   if entries[e].urgent | entries[e].forwarded then return true; endif;
   if mode = ModeRead then
     return !entries[e].write | !read_pending();
   endif;
-  return entries[e].write | !write_pending(beat);
+  return entries[e].write | !write_pending();
 end;
 
 -- Eligible apart from the starvation block on row hits
-function could_pick(e: Entry; beat: EntryCount): boolean;
+function could_pick(e: Entry): boolean;
 begin
-  if !entries[e].valid | blocked(e) then return false; endif;
-  if entries[e].write & !write_pickable(e, beat) then return false; endif;
+  if !sched_valid(e) | blocked(e) then return false; endif;
+  if entries[e].write & !write_pickable(e) then return false; endif;
   if entries[e].forwarded & !FwdCreditAtSelect & fwd_used = FwdSlots then
     return false;
   endif;
-  return mode_allows(e, beat);
+  return mode_allows(e);
+end;
+
+-- Qualify does not wait for write data, which the select stage checks
+function could_qualify(e: Entry): boolean;
+begin
+  if !sched_valid(e) | blocked(e) then return false; endif;
+  if entries[e].write & pins(e) > 0 then return false; endif;
+  if entries[e].forwarded & !FwdCreditAtSelect & fwd_used = FwdSlots then
+    return false;
+  endif;
+  return mode_allows(e);
 end;
 
 -- Every entry is a row hit of one bank in this model
-function starve_blocked(e: Entry; beat: EntryCount): boolean;
+function starve_blocked(e: Entry): boolean;
 begin
   if entries[e].urgent then return false; endif;
   if entries[e].forwarded & ForwardNeverStarved then return false; endif;
   return exists u: Entry do
-    u != e & entries[u].valid & entries[u].urgent
-    & (!StarveNeedsPickable | could_pick(u, beat))
+    u != e & sched_valid(u) & entries[u].urgent
+    & (!StarveNeedsPickable | could_pick(u))
   endexists;
 end;
 
@@ -271,6 +291,7 @@ begin
   mode_wait := 0;
   quiet := 0;
   fwd_used := 0;
+  pick_reg := NumEntries;
 end;
 
 -- One clock edge with its inputs
@@ -284,8 +305,8 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
           & !(exists e: Entry do waits_for_data(e) & older(e, beat) endexists)))
     & (!busy | fwd_used > 0 | (exists e: Entry do entries[e].tiered endexists))
     & (!escalate
-       | ((exists e: Entry do entries[e].valid endexists)
-          & !(exists e: Entry do entries[e].valid & entries[e].urgent endexists)))
+       | ((exists e: Entry do sched_valid(e) endexists)
+          & !(exists e: Entry do sched_valid(e) & entries[e].urgent endexists)))
   ==>
   var picked: EntryCount;
   var new_entry: EntryCount;
@@ -306,51 +327,62 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
   var all_bytes_before: array [Entry] of boolean;
   var pinned_before: array [Entry] of boolean;
   var merge_before: array [Entry] of boolean;
+  var candidate_before: array [Entry] of boolean;
+  var released: EntryCount;
+  var live: array [Entry] of boolean;
   begin
+    released := pick_reg;
+
     -- The lookup sees data_complete and all_bytes as registered before the edge
     for e: Entry do
       complete_before[e] := entries[e].valid & entries[e].write & entries[e].data_complete;
       all_bytes_before[e] := entries[e].valid & all_bytes(e);
       merge_before[e] := entries[e].valid & entries[e].merge_pending;
 
-      -- A pin still counts in the cycle its read is picked
+      -- A pin still counts until the registered pick of its read is seen
       pinned_before[e] := entries[e].valid & pins(e) > 0;
+
+      -- Merges and forwards refuse the select stage's registered candidates
+      candidate_before[e] := entries[e].valid & entries[e].tiered;
     endfor;
 
     -- In a quiet cycle with all write data in, the pipeline alone must progress
     settled := kind = AdmitNone & beat = NumEntries & !busy & !escalate
-      & (exists e: Entry do entries[e].valid endexists)
+      & (exists e: Entry do sched_valid(e) endexists)
       & !(exists e: Entry do
-            entries[e].valid & entries[e].write
+            sched_valid(e) & entries[e].write
             & (!entries[e].data_complete | entries[e].merge_pending)
           endexists);
 
     -- Cycles that an urgent entry waits although it could go
     for e: Entry do
-      counting[e] := entries[e].valid & entries[e].urgent & isundefined(entries[e].pred)
+      counting[e] := sched_valid(e) & entries[e].urgent & isundefined(entries[e].pred)
         & (!entries[e].write | (entries[e].data_complete & !entries[e].merge_pending))
         & !busy;
     endfor;
 
     -- Qualify and tier from the state before the edge
     for e: Entry do
-      next_qualified[e] := could_pick(e, beat) & !starve_blocked(e, beat);
+      next_qualified[e] := could_qualify(e) & !starve_blocked(e);
     endfor;
-    any_urgent := exists e: Entry do entries[e].qualified & entries[e].urgent endexists;
     for e: Entry do
-      next_tiered[e] := entries[e].qualified & (!any_urgent | entries[e].urgent);
+      next_tiered[e] := entries[e].qualified;
     endfor;
 
-    -- Select the oldest tier candidate that the live state still allows
+    -- Mask the candidates with the registered state
+    for e: Entry do
+      live[e] := entries[e].tiered & sched_valid(e)
+        & (!SelectMasksData | !entries[e].write | entries[e].data_complete)
+        & (!SelectMasksLive | (pins(e) = 0 & !entries[e].merge_pending))
+        & (entries[e].forwarded -> (!FwdCreditAtSelect | fwd_used < FwdSlots))
+        & (!busy | entries[e].forwarded);
+    endfor;
+
+    -- Select the oldest live candidate of the highest tier that has one
+    any_urgent := exists e: Entry do live[e] & entries[e].urgent endexists;
     picked := NumEntries;
     for e: Entry do
-      if entries[e].tiered & entries[e].valid
-         & (!SelectMasksLive
-            | (pins(e) = 0
-               & (!entries[e].write | entries[e].data_complete | beat = e)
-               & !entries[e].merge_pending))
-         & (entries[e].forwarded -> (!FwdCreditAtSelect | fwd_used < FwdSlots))
-         & (!busy | entries[e].forwarded) then
+      if live[e] & (!any_urgent | entries[e].urgent) then
         if picked = NumEntries then
           picked := e;
         elsif older(e, picked) then
@@ -362,12 +394,59 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
     -- Order property, checked without the token pointers
     if picked != NumEntries & entries[picked].nonmod then
       assert !(exists e: Entry do
-                 entries[e].valid & entries[e].nonmod & older(e, picked)
+                 sched_valid(e) & entries[e].nonmod & older(e, picked)
                endexists) "non-modifiable request overtook an older one";
     endif;
 
-    -- Write the arriving beat, which the buffer bypass shows to this pick
+    -- Forward buffer drains into the ROB bank
+    if !busy & fwd_used > 0 then
+      fwd_used := fwd_used - 1;
+    endif;
+
+    -- Dispatch the pick to a back end that performs one line in order
+    if picked != NumEntries then
+      if entries[picked].write then
+        if entries[picked].merge_pending then
+          error "merged write lost: target dispatched before its beat";
+        endif;
+        if !entries[picked].data_complete then
+          error "write dispatched without its data";
+        endif;
+        assert pins(picked) = 0 "pinned write dispatched";
+        for b: ByteIndex do
+          if entries[picked].buffer[b].written then
+            memory[b] := entries[picked].buffer[b];
+          endif;
+        endfor;
+      else
+        if entries[picked].forwarded then
+          data := entries[entries[picked].source].buffer;
+          if fwd_used = FwdSlots then
+            error "forward buffer overflow";
+          endif;
+          fwd_used := fwd_used + 1;
+        else
+          data := memory;
+        endif;
+        for b: ByteIndex do
+          if data[b].written != entries[picked].expect[b].written then
+            error "read returned the wrong write";
+          elsif data[b].written & data[b].value != entries[picked].expect[b].value then
+            error "read returned the wrong write";
+          endif;
+        endfor;
+      endif;
+
+    endif;
+
+    -- The scheduler's valid bit drops at the select edge
+    pick_reg := picked;
+
+    -- Write the arriving beat after the dispatch read of this edge
     if beat != NumEntries then
+      if !sched_valid(beat) then
+        error "beat written into a line already dispatched";
+      endif;
       if !entries[beat].data_complete then
         for b: ByteIndex do
           if in_mask(entries[beat].data_mask, b) then
@@ -391,75 +470,42 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
       endif;
     endif;
 
-    -- Forward buffer drains into the ROB bank
-    if !busy & fwd_used > 0 then
-      fwd_used := fwd_used - 1;
-    endif;
-
-    -- Dispatch the pick to a back end that performs one line in order
-    if picked != NumEntries then
-      if entries[picked].write then
-        if entries[picked].merge_pending then
-          error "merged write lost: target dispatched before its beat";
-        endif;
-        if !entries[picked].data_complete then
-          error "write dispatched without its data";
-        endif;
-        assert pins(picked) = 0 "pinned write dispatched";
-        for b: ByteIndex do
-          if entries[picked].buffer[b].written then
-            memory[b] := entries[picked].buffer[b];
-          endif;
-        endfor;
-        if mode = ModeWrite & batch < MinBatch then batch := batch + 1; endif;
-      else
-        if entries[picked].forwarded then
-          data := entries[entries[picked].source].buffer;
-          if fwd_used = FwdSlots then
-            error "forward buffer overflow";
-          endif;
-          fwd_used := fwd_used + 1;
-        else
-          data := memory;
-        endif;
-        for b: ByteIndex do
-          if data[b].written != entries[picked].expect[b].written then
-            error "read returned the wrong write";
-          elsif data[b].written & data[b].value != entries[picked].expect[b].value then
-            error "read returned the wrong write";
-          endif;
-        endfor;
+    -- The registered pick releases successors and pins and leaves the CAM
+    if released != NumEntries then
+      if entries[released].write & mode = ModeWrite & batch < MinBatch then
+        batch := batch + 1;
       endif;
-
-      -- Release successors and leave the pool
       for e: Entry do
-        if entries[e].valid & e != picked then
-          if !isundefined(entries[e].pred) & entries[e].pred = picked then
+        if entries[e].valid & e != released then
+          if !isundefined(entries[e].pred) & entries[e].pred = released then
             undefine entries[e].pred;
           endif;
-          if !isundefined(entries[e].token_pred) & entries[e].token_pred = picked then
+          if !isundefined(entries[e].token_pred) & entries[e].token_pred = released then
             undefine entries[e].token_pred;
           endif;
-          if entries[e].age > entries[picked].age then
+          if entries[e].age > entries[released].age then
             entries[e].age := entries[e].age - 1;
           endif;
         endif;
       endfor;
-      clear_entry(picked);
+      clear_entry(released);
+      next_qualified[released] := false;
+      next_tiered[released] := false;
+    endif;
+    if picked != NumEntries then
       next_qualified[picked] := false;
       next_tiered[picked] := false;
     endif;
 
-    -- Admission lookup, with the picked entry already gone
+    -- Admission lookup, with the registered pick gone and its entry not yet free
     new_entry := NumEntries;
     for e: Entry do
       if !entries[e].valid & new_entry = NumEntries
-         & (picked = NumEntries | e != picked) then
+         & (released = NumEntries | e != released) then
         new_entry := e;
       endif;
     endfor;
-    if kind != AdmitNone & new_entry != NumEntries
-       & (picked = NumEntries | new_entry != picked) then
+    if kind != AdmitNone & new_entry != NumEntries then
       tail := NumEntries;
       token := NumEntries;
       limit := 0;
@@ -491,7 +537,11 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
         if tail != NumEntries & entries[tail].write & complete_before[tail]
            & !pinned_before[tail] & !merge_before[tail]
            & !nonmod & !entries[tail].nonmod
-           & !(UrgentRefusesMerge & entries[tail].urgent) then
+           & !(UrgentRefusesMerge & entries[tail].urgent)
+           & !(RefuseCandidates & candidate_before[tail]) then
+          if tail = picked then
+            error "merged write lost: merge into a write dispatched at this edge";
+          endif;
           merged := true;
           entries[tail].merge_pending := true;
           entries[tail].merge_mask := mask;
@@ -531,7 +581,11 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
            & !(ForwardRefusesNonmod & nonmod)
            & complete_before[tail] & all_bytes_before[tail]
            & !merge_before[tail]
-           & !(UrgentRefusesMerge & entries[tail].urgent) then
+           & !(UrgentRefusesMerge & entries[tail].urgent)
+           & !(RefuseCandidates & candidate_before[tail]) then
+          if tail = picked then
+            error "read forwarded from a write dispatched at this edge";
+          endif;
           entries[new_entry].forwarded := true;
           entries[new_entry].source := tail;
           entries[new_entry].tail := false;
@@ -546,7 +600,7 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
 
     -- Starvation and wait counters turn an entry urgent
     for e: Entry do
-      if entries[e].valid & counting[e] then
+      if entries[e].valid & counting[e] & (picked = NumEntries | e != picked) then
         if entries[e].wait = WaitBound then
           error "urgent entry waited past the bound";
         endif;
@@ -556,7 +610,7 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
     if escalate then
       token := NumEntries;
       for e: Entry do
-        if entries[e].valid & !entries[e].urgent then
+        if sched_valid(e) & (picked = NumEntries | e != picked) & !entries[e].urgent then
           if token = NumEntries then
             token := e;
           elsif older(e, token) then
@@ -579,7 +633,7 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
 
     -- Mode change at the edge, with the timeout standing in for the watermarks
     if mode = ModeRead then
-      if (exists e: Entry do entries[e].valid & entries[e].write endexists) then
+      if (exists e: Entry do sched_valid(e) & entries[e].write endexists) then
         if mode_wait = ModeTimeout then
           mode := ModeWrite;
           batch := 0;
@@ -591,8 +645,8 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
         mode_wait := 0;
       endif;
     else
-      if !(exists e: Entry do entries[e].valid & entries[e].write endexists)
-         | (ModeIgnoresUnpickable & read_pending() & !write_pending(NumEntries))
+      if !(exists e: Entry do sched_valid(e) & entries[e].write endexists)
+         | (ModeIgnoresUnpickable & read_pending() & !write_pending())
          | (batch = MinBatch & read_pending())
          | (ModeIgnoresUnpickable & read_pending() & mode_wait = ModeTimeout) then
         mode := ModeRead;
