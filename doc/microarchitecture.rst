@@ -131,6 +131,17 @@ Pick
      * - Write buffer
        - Returns the byte mask of the line read at the select edge.
 
+Entry state into qualify and select
+  Every input of the qualify and select stages from another unit is a
+  register, or a register decoded with the registered ``alloc`` for the entry
+  being allocated: ``blocked``, ``pinned``, ``merge_pending`` and
+  ``raw_blocked_reads`` from the hazard unit, ``data_complete`` from the write
+  buffer, bank readiness and row hits from bank tracking, and ``urgent`` from
+  the QoS timers. Bank tracking uses its registered copy of
+  ``be_refresh_busy`` for bank readiness. The select stage reads
+  ``data_complete`` without the clear of a new allocation, because a line
+  being allocated is never a candidate.
+
 Candidates
   ``select_candidate[e]`` is registered with the tier vector and is high when
   entry ``e`` is a candidate of any tier in the next cycle's select stage. The
