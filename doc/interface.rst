@@ -451,10 +451,9 @@ Status. The back end reports a bank event whenever it changes a bank's state:
 the bank, whether a row is open and which, and the cycles until the bank can
 take another command. ``be_refresh_busy`` is high for a rank while it is in
 refresh. The block registers it and treats every bank of that rank as busy
-from the cycle after it rises to the cycle after it falls, so a command can
-reach a rank in its first refresh cycle. Events steer the
-row-hit tier only; a wrong or late event can cost performance, never
-correctness.
+from the cycle after it rises through the cycle in which it falls, so a
+command can reach a rank in its first refresh cycle. Events steer the row-hit
+tier only; a wrong or late event can cost performance, never correctness.
 
 Coherent port
 -------------
