@@ -131,3 +131,90 @@ Second review
        back a port that has used its share while another has work waiting.
      - Not yet in the suite: a top-level test of 3:1 shares over both
        subchannels is still to be written
+
+Review of the registered pick
+-----------------------------
+
+The third review worked cases through the pick pipeline in which only the
+scheduler acts on the select result in the select cycle and every other unit
+acts on the registered pick one cycle later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A read is forwarded from a write W that is not a candidate in the
+       lookup cycle but is one in the next. The select stage masked only
+       ``data_complete`` and ``merge_pending``, so W is picked while the read
+       pins it, its entry is reused, and the read returns the next occupant's
+       line.
+     - critical
+     - The select stage masks the registered ``pinned`` as well.
+     - ``fwd_pin_race``; hazard model with ``SelectMasksPins`` switched off;
+       scheduler assertion on picks of pinned writes
+   * - A write is allocated into an entry freed by a pick, and a read or a
+       partial write of its line is looked up in the next cycle. The write
+       buffer clears the old occupant's byte enables and ``data_complete``
+       one edge after the lookup, so the read is forwarded stale bytes, or
+       the merge is released by the new write's own last beat and lost.
+     - critical
+     - The merge and forward checks read ``data_complete`` and the full-byte
+       flag with the clear of the registered ``alloc`` applied.
+     - ``wr_reuse_forward``; hazard assertion that no merge or forward
+       targets a write allocated at the last edge
+   * - The specification removed the write buffer's read bypass, against
+       the requirement that the write buffer answer a read and a write of one
+       line in one cycle with its own bypass.
+     - major
+     - The bypass stays. It compares registers only (the registered beat
+       with the line that ``pick`` names), and an assertion checks the
+       bypassed bytes and counts collisions.
+     - Write-buffer unit bench (``make unit``), same-cycle read and write
+   * - Two reads to one bank in consecutive tier vectors. The bank gap was
+       started from the registered pick, so nothing closed the bank in the
+       cycle after the first pick and the second read was picked at once.
+     - major
+     - The scheduler loads its gap counter from the select winner at the
+       select edge and masks the bank that ``pick`` names in the next
+       select cycle.
+     - Scheduler unit bench (``make unit``); the reference model's bank-gap
+       and eligibility checks in ``dispatch_rate`` and ``row_hits``
+   * - The bank cap could be read as checked against counts that miss a read
+       admitted in the cycle before, so a bank could hold one entry over
+       ``bank_queue_max``.
+     - major
+     - The specification states when the counts rise and fall, and the cap
+       check adds the entry that ``alloc`` holds, so the cap is never
+       exceeded.
+     - ``bank_cap_race``; the reference model's cap check at every
+       admission; bank-tracking assertion
+   * - Same-edge priorities were not stated: a set and a clear of
+       ``merge_pending`` at one edge (a hang or a lost merge under one
+       reading), and the allocation's clear of ``data_complete`` against a
+       last beat at the same edge.
+     - minor
+     - Merged data, coherent data included, is written at the edge after the
+       lookup at the earliest, and a set of ``merge_pending`` wins over a
+       clear. A last beat at the allocation's clear edge sets
+       ``data_complete``.
+     - ``coh_merge_edge``; hazard assertion that a merge and a last beat into
+       the target never share an edge
+   * - The bound on commands during refresh was misstated. With the
+       registered ``be_refresh_busy``, a command qualified in the first
+       refresh cycle reaches the back end in the fourth.
+     - minor
+     - The interface gives the bound: commands in the first four refresh
+       cycles, none from the fifth until the fourth cycle after the fall.
+       The testbench check uses the same bound.
+     - ``refresh``
+   * - The edge table wrote a new entry's age row at the lookup edge, and
+       the pick timing table one edge later. A directed case expected a
+       forward from a write whose data was not yet complete.
+     - minor
+     - The edge table gives the two write edges of a new entry, and the case
+       expects the read to chain behind the write.
+     - None (documents)

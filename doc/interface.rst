@@ -369,7 +369,9 @@ Each AXI port p may hold at most ``rob_limit[p]`` ROB lines in each half of the
 ROB. In the default build 16 lines of each half are kept for coherent reads, so
 the limits sum to at most 48; in the min build to at most 64. An AXI request is
 not admitted while its bank already holds ``bank_queue_max`` (reset 16) AXI
-entries of the subchannel.
+entries of the subchannel. An entry is counted from its admission until the
+cycle after its command is sent, so a bank never holds more than
+``bank_queue_max`` AXI entries.
 
 Arbitration
 ~~~~~~~~~~~
@@ -450,10 +452,14 @@ the order received: a read sees every write to its line received before it.
 Status. The back end reports a bank event whenever it changes a bank's state:
 the bank, whether a row is open and which, and the cycles until the bank can
 take another command. ``be_refresh_busy`` is high for a rank while it is in
-refresh. The block registers it and treats every bank of that rank as busy
-from the cycle after it rises through the cycle in which it falls, so a
-command can reach a rank in its first refresh cycle. Events steer the row-hit
-tier only; a wrong or late event can cost performance, never correctness.
+refresh. The block registers it and stops qualifying the banks of that rank
+from the cycle after it rises through the cycle in which it falls. Commands
+already in the pick pipeline still go out, so the back end must accept a
+command to a rank in the first four cycles in which its ``be_refresh_busy`` is
+high. No command to that rank is sent from the fifth cycle of the refresh
+until the fourth cycle after ``be_refresh_busy`` falls. Events steer the
+row-hit tier only; a wrong or late event can cost performance, never
+correctness.
 
 Coherent port
 -------------

@@ -55,8 +55,10 @@ Edge  What is registered
 ====  =========================================================================
 0     AR handshake (or AW with its first W beat)
 1     Line request in the port's per-subchannel queue; ring slot written
-2     ``alloc`` (entry written, hazard state, age row, class count)
-3     Qualify vector; a W beat steered from ``alloc`` is written this edge
+2     ``alloc``; from the lookup: hazard state, pool free list and class count
+3     Qualify vector; from ``alloc``: scheduler entry, valid bit and age row,
+      bank-tracking entry and counts, write-buffer clear of the line; a W beat
+      steered from ``alloc`` is written this edge
 4     Tier vector and the candidate vector
 5     Select: scheduler valid bit, credits, dispatch register, write-buffer read
       address and ``pick``
@@ -70,6 +72,12 @@ write-buffer read address. Every other unit acts on ``pick`` in the cycle
 after the select, so a pick costs the rest of the subchannel one cycle of
 delay. The same-line consequences are given in the ordering description
 (``ordering.rst``).
+
+A new entry is therefore written in two steps. The hazard unit and admission
+write their state at the lookup edge, and the scheduler, bank tracking and the
+write buffer write theirs one edge later from ``alloc``. The entry can be
+qualified in the cycle in which ``alloc`` names it, because the scheduler
+decodes ``alloc`` into its view of the entries for that cycle.
 
 Signals between units
 ---------------------
@@ -99,12 +107,20 @@ Allocation
 Pick
   ``pick_now`` is the combinational result of the select stage in the select
   cycle. At the edge that ends it, the scheduler clears the entry's valid bit,
-  takes the back-end or forward credit, loads the dispatch register and
-  registers ``pick``. ``pick`` is the pick event, and every other unit acts on
-  it at the edge that ends the following cycle, as the table below gives. The
-  select stage does not see a pick again: the entry's valid bit is already low,
-  and the last pick's bank is held closed by the scheduler's own bank-gap
-  counters.
+  takes the back-end or forward credit, loads the dispatch register, loads its
+  bank-gap counter for the bank of a pick that is not forwarded, and registers
+  ``pick``. ``pick`` is the pick event, and every other unit acts on it at the
+  edge that ends the following cycle, as the table below gives. The select
+  stage does not see a pick again, because the entry's valid bit is already
+  low.
+
+  The select stage picks a bank at most once in any ``bank_gap`` + 1
+  consecutive cycles. A pick in cycle P loads the bank's gap counter with
+  ``bank_gap`` at the edge that ends P. In cycle P+1 the select stage masks
+  the entries of the bank that ``pick`` names, and from P+1 on the tier stage
+  leaves out the entries of every bank whose counter will still be running in
+  the next select cycle. The bank can be picked again in cycle P +
+  ``bank_gap`` + 1. A ``bank_gap`` of zero imposes no gap.
 
   .. list-table::
      :header-rows: 1
@@ -125,11 +141,13 @@ Pick
          raised to ``bank_gap`` at the select edge.
      * - Scheduler
        - Counts a write or read pick in the mode unit (batch count and the
-         served term of the wait timer) and starts the bank gap. The wait
-         and starvation counters of an entry clear at every edge at which it
-         is neither valid nor being allocated.
+         served term of the wait timer) and counts the bypasses of the older
+         entries of the picked bank. The wait and starvation counters of an
+         entry clear at every edge at which it is neither valid nor being
+         allocated.
      * - Write buffer
-       - Returns the byte mask of the line read at the select edge.
+       - Returns the data and the byte mask of the line read at the select
+         edge.
 
 Entry state into qualify and select
   Every input of the qualify and select stages from another unit is a
@@ -138,30 +156,44 @@ Entry state into qualify and select
   ``raw_blocked_reads`` from the hazard unit, ``data_complete`` from the write
   buffer, bank readiness and row hits from bank tracking, and ``urgent`` from
   the QoS timers. Bank tracking uses its registered copy of
-  ``be_refresh_busy`` for bank readiness. The select stage reads
-  ``data_complete`` without the clear of a new allocation, because a line
-  being allocated is never a candidate.
+  ``be_refresh_busy`` for bank readiness.
+
+  Qualify does not wait for write data. The select stage masks its candidates
+  with the registered entry state that can change after an entry has
+  qualified: a write is picked only while ``data_complete`` is set, and
+  ``merge_pending`` and ``pinned`` are clear. It reads ``data_complete``
+  without the clear of a new allocation, because a line being allocated is
+  never a candidate.
 
 Candidates
-  ``select_candidate[e]`` is registered with the tier vector and is high when
-  entry ``e`` is a candidate of any tier in the next cycle's select stage. The
-  hazard unit refuses merges into and forwards from such an entry, because the
-  select stage can pick it in the cycle of the lookup.
+  ``select_candidate[e]`` is registered at the same edge as the tier vector
+  and is high in the cycle in which entry ``e`` is a candidate of any tier of
+  the select stage. The hazard unit refuses merges into and forwards from such
+  an entry, because the select stage can pick it in the cycle of the lookup.
 
 Write data
   A writer offers a beat (``wbuf_wr``: entry, data, strobe, ``last``) with a
   valid/ready handshake; the beat is written at the edge where both are high.
   ``last`` marks the final beat of a line request. ``complete_now[e]`` is high in
   the cycle a last beat for line ``e`` is being written, and ``data_complete[e]``
-  is high from the next cycle until entry ``e`` is allocated to a new write. An
-  allocation clears the line's byte enables; a beat written at the same edge is
-  kept. A merge sets ``merge_pending`` of the target in the hazard unit at the
-  merge's ``alloc`` edge; it clears at the edge at which the merged line's last
-  beat is written (``complete_now``, which goes to the hazard unit only).
-  Qualify does not wait for write data. The select stage picks a write only
-  while its registered ``data_complete`` is set and its registered
-  ``merge_pending`` is clear, so a write is picked at the earliest in the
-  cycle after its last beat is written.
+  is high from the next cycle until entry ``e`` is allocated to a new write.
+  The allocation clears the line's byte enables and ``data_complete`` at the
+  edge that ends the cycle in which ``alloc`` names it. A beat written at that
+  edge is kept, and a last beat sets ``data_complete``. The write buffer's
+  outputs to the hazard unit (``data_complete`` and ``all_bytes``) apply the
+  clear of ``alloc`` already in that cycle, so a lookup never sees the state of
+  a line's previous occupant.
+
+  A merge sets ``merge_pending`` of the target in the hazard unit at the
+  merge's lookup edge, and it clears at the edge at which the merged line's last
+  beat is written (``complete_now``, which goes to the hazard unit only). The
+  data of a merged write is steered from ``alloc``, so it is written at the
+  edge after the lookup at the earliest. This holds for coherent writes too,
+  whose data is written at that edge. A target takes a merge only while its
+  data is complete and no merge is pending, so no last beat for it can be
+  written at the edge of the merge's lookup. Should both fall on one edge, the
+  set wins, so that a merge can never be lost. The select stage picks a write
+  at the earliest in the cycle after its last beat is written.
 
 Write-buffer read
   In the select cycle the scheduler drives the read address of the line RAM:
@@ -169,9 +201,35 @@ Write-buffer read
   The address is registered in the RAM macro and is the data half of the
   dispatch register. In the next cycle the write buffer returns the RAM data
   and the line's byte enables, selected by ``pick``, and both go straight into
-  ``be_cmd`` or the forward path. No beat can be written into a line at the
-  edge at which it is read (see the ordering description), so the write buffer
-  has no read bypass.
+  ``be_cmd`` or the forward path.
+
+  The RAM returns unknown bits for the bytes that are written at the edge at
+  which they are read, so the write buffer answers that case with its own
+  bypass. It registers the entry, data and strobe of every beat at the write
+  edge. In the next cycle it compares that entry with the line that ``pick``
+  names and, on a match, replaces the written bytes of the RAM data. Both
+  sides of the compare are registers. The pick pipeline never reads a line at
+  the edge at which a beat is written into it: a write is picked only with its
+  data complete and no merge pending, and a forwarded read's source is
+  complete and pinned. The bypass therefore covers a collision that the
+  pipeline does not make today. An assertion checks the bypassed bytes and
+  counts the collisions.
+
+Bank counts
+  Bank tracking counts the entries of each bank, and among them the AXI
+  entries. A count rises at the edge that ends the cycle in which ``alloc``
+  names the entry (edge 3 of the table above) and falls at the edge that ends
+  the cycle in which ``pick`` names it. Admission refuses an AXI request to a
+  bank whose AXI count, plus the AXI entry that ``alloc`` holds for that bank,
+  has reached ``bank_queue_max``. Admission takes one request per cycle, so
+  that sum counts every earlier admission and the cap is never exceeded. The
+  check does not take out the entry that ``pick`` names, so a slot freed by a
+  pick in cycle P can be taken by a lookup in P+2 at the earliest.
+
+  The last-to-bank hint of a command is set when the bank's count, with the
+  entry that ``alloc`` holds added and the entry that ``pick`` names taken
+  out, is one. Bank tracking gives this per entry (``entry_last``), and the
+  scheduler registers the winner's bit with the command.
 
 Credits
   The scheduler holds ``be_credits`` back-end credits, loaded when ``be_open``

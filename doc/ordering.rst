@@ -52,28 +52,32 @@ sees. The rules are those of the next sections.
      - Qualifies in P+2, tiered in P+3, picked in P+4 at the earliest
    * - Write W pinned by forwarded read T
      - Pinned. T's source line is read at the edge ending this cycle
-     - Pinned, and no merge into W. The pin drops at the edge ending this
-       cycle
+     - Pinned, so the select stage masks W, and no merge into W. The pin
+       drops at the edge ending this cycle
      - W qualifies in P+2 and is picked in P+4 at the earliest
    * - Entry T's pool slot
      - The scheduler's valid bit drops at the edge ending this cycle
      - Not yet free to admission. The free list, the class count and the bank
        counts take T out at the edge ending this cycle
-     - T can be allocated by a lookup in P+2. The new occupant is valid in
-       the scheduler at the edge ending P+3 and is written into the age
-       matrix at that edge
+     - T can be allocated by a lookup in P+2. The new occupant's hazard
+       state is written at the edge ending P+2, and its scheduler valid bit,
+       age row, bank counts and write-buffer clear at the edge ending P+3
    * - Bank of T (not forwarded)
-     - Credit taken
-     - No pick to the bank. The tier stage closes it while the scheduler's
-       own gap counter runs
-     - The bank reopens for select ``bank_gap`` + 1 cycles after P at the
-       earliest. Bank tracking reports it ready to qualify in cycle P +
-       ``bank_gap`` + 1, as before the change
-   * - Last-to-bank hint of T's command
-     - Set when the bank's count, with this cycle's allocation added and the
-       entry named by ``pick`` taken out, is one
-     -
-     -
+     - Credit taken. The scheduler loads the bank's gap counter with
+       ``bank_gap`` at the edge ending this cycle
+     - No pick to the bank (``bank_gap`` of one or more). The select stage
+       masks the bank that ``pick`` names, and the tier stage leaves the bank
+       out while the gap counter runs
+     - The bank can be picked again in cycle P + ``bank_gap`` + 1 at the
+       earliest. Bank tracking raises its ready counter at the edge ending
+       P+1 and reports the bank ready to qualify in cycle P + ``bank_gap`` + 1
+   * - Bank counts of T's bank
+     - Count T. The last-to-bank hint of T's command is set when the count,
+       with the entry in ``alloc`` added and the entry named by ``pick``
+       taken out, is one
+     - Count T, so an AXI request to a full bank is still refused. T leaves
+       the counts at the edge ending this cycle
+     - T is not counted
    * - Wait and starvation counters of T
      - Count as usual
      - Cleared (T is neither valid nor allocated)
@@ -105,13 +109,28 @@ already gone from the lookup's view, and a write that is not a candidate
 cannot be picked in the lookup cycle.
 
 A merged write takes no entry. ``merge_pending`` of the target is set at the
-merge's allocation edge and cleared at the edge where the merged write's last
+merge's lookup edge and cleared at the edge where the merged write's last
 beat is written into the target's line (``complete_now`` of the target). While
 it is set the target is neither merged into again nor used for forwarding. The
 target is picked at the earliest in the cycle after that last beat is written,
 so no beat is ever written into a line at the edge at which it is read. The
 select stage must mask its candidates with the registered ``merge_pending``,
 because a merge can land after the target has qualified.
+
+The merged data, AXI or coherent, is written at the edge after the lookup at
+the earliest, because its beats are steered from ``alloc``. No last beat for
+the target can be written at the lookup edge itself, because the target's
+data is complete and no earlier merge is pending. Should a set and a clear of
+``merge_pending`` still fall on one edge, the set wins.
+
+The merge and forward checks read the tail's ``data_complete`` and its
+full-byte flag with the clear of the registered ``alloc`` applied. A write
+allocated into a reused entry in the cycle before the lookup therefore reads
+as empty, although the write buffer clears the old occupant's byte enables and
+``data_complete`` only at the edge that ends the lookup cycle. Without the
+clear, a read looked up right behind the new write would be forwarded the old
+occupant's bytes, and a merge into it would be released by the new write's
+own last beat.
 
 Forwarding
 ----------
@@ -132,6 +151,13 @@ above prevents it.
 A pin counts until the edge that ends the cycle of its read's registered
 pick. The read takes the write-buffer line at its select edge, one cycle
 earlier, and no merge can land in the pinned line before then.
+
+The pin is set at the lookup edge, and a write that is not a candidate in the
+lookup cycle can be one in the next cycle, on a qualification made before the
+pin. The select stage therefore masks its candidates with the registered
+``pinned``, as it masks ``merge_pending``. Without the mask the write would be
+dispatched and its entry freed while the read still pins it, and the read
+would return the line of the entry's next occupant.
 
 Forwarded reads need no bank, are allowed in either mode, sit in the row-hit
 tier and are never blocked by starvation. Their forward-buffer slot is a credit
@@ -204,9 +230,11 @@ could close into a deadlock. They stay live because of these rules:
 Cases found by the models and the testbench
 -------------------------------------------
 
-Each case below breaks when its rule is removed: the model run with that rule
-switched off ends in the failure shown. Run each as a directed test with a
-per-request watchdog and the reference model checking the data.
+Each case below breaks when its rule is removed. Where the hazard model
+covers the rule, the model run with that rule switched off ends in the failure
+shown. The other failures were found by review. Run each as a directed test
+with a per-request watchdog and the reference model checking the data. The
+test name, where one is given, is the name in the suite.
 
 .. list-table::
    :header-rows: 1
@@ -237,9 +265,12 @@ per-request watchdog and the reference model checking the data.
      - The read pins W, which is dispatched and freed in the same cycle. The
        read later returns the line of the entry's next occupant
      - The read chains behind W and returns W's data from DRAM. Repeat with
-       the read admitted one and two cycles earlier (forwarded from W, W
-       picked after the read) and one cycle later (W gone, the read has no
-       predecessor)
+       the read admitted one cycle earlier (AR two cycles after W, lookup in
+       cycle 4): W's data is complete, so the read is forwarded from W, and W
+       is picked after the read. Repeat with the read admitted two cycles
+       earlier (lookup in cycle 3, before W's beat is written): the read
+       chains behind W and returns W's data from DRAM. Repeat with the read
+       admitted one cycle later: W is gone and the read has no predecessor
    * - No merge into a select candidate (build without forwarding)
      - Complete write W to line L, into an idle block. A partial write to L
        is admitted in W's select cycle
@@ -248,6 +279,73 @@ per-request watchdog and the reference model checking the data.
      - The partial write takes its own entry behind W and is dispatched four
        cycles after W at the earliest. A later read of L returns the bytes of
        both writes
+   * - Select masks ``pinned`` (``fwd_pin_race``)
+     - Coherent reads to other lines keep a forwarded read waiting in the
+       row-hit tier. Full-line write W to line L with its data at edge 0 on
+       one port. AR of L on another port at edge 2, so that the read is
+       looked up in cycle 4 and forwarded from W, and W is a select
+       candidate in cycle 5. Then a write to another line that takes W's
+       entry as soon as it is free
+     - W is picked in cycle 5 while the read pins it, and its entry is
+       reused. The read returns the other line's data
+     - W is picked after the forwarded read, and the read returns W's data.
+       The scheduler's assertion on picks of pinned writes holds
+   * - Merge and forward checks see the clear of a new allocation
+       (``wr_reuse_forward``)
+     - In an otherwise idle subchannel, a full-line write T to line L1 is
+       picked, so that its entry (entry 0) is free again. A write N to line L2
+       is looked up into that entry with its W beat held back 10 cycles. In
+       the cycle after N's lookup, a read of L2 is looked up. Repeat with a
+       partial write to L2 in place of the read
+     - The read is forwarded from N with T's bytes. The partial write merges
+       into N, N's own last beat clears ``merge_pending``, and N is
+       dispatched before the merged beat lands, so its bytes are lost after
+       an OKAY B
+     - The read chains behind N and returns N's data from DRAM. The partial
+       write takes its own entry behind N, and a later read of L2 returns the
+       bytes of both writes
+   * - Bank cap counts the entry in ``alloc`` (``bank_cap_race``)
+     - ``bank_queue_max`` set to 2. The back end holds one bank busy with
+       long busy events. Two ports send reads to that bank of one subchannel
+       in consecutive cycles, six reads in all
+     - A read is admitted in the cycle after the second one, and the bank
+       holds three AXI entries
+     - The bank never holds more than two AXI entries (bank-tracking
+       assertion and the reference model's check at every admission). The
+       other reads wait in their queues, are admitted as the bank drains, and
+       return the right data
+   * - Merged data written after the lookup edge, and the set of
+       ``merge_pending`` winning (``coh_merge_edge``)
+     - A partial AXI write W to line L is complete but not yet a select
+       candidate (its bank busy). A coherent WritePartial to L merges into W,
+       then a read of L follows
+     - If the coherent data were written at the lookup edge and the clear
+       won, W could be dispatched without it. If the set won over a clear
+       of the same edge, W would never be picked
+     - The coherent data is written at the edge after the lookup and clears
+       ``merge_pending``. W is dispatched with the bytes of both writes, the
+       read returns them, and nothing waits past its watchdog
+   * - Registered ``be_refresh_busy`` (``refresh``)
+     - ``be_refresh_busy`` rises and falls while reads to the rank are in
+       every stage of the pick pipeline
+     - A command reaches the rank later in its refresh than the interface
+       allows
+     - No command to the rank is sampled from the fifth cycle in which
+       ``be_refresh_busy`` is high until the fourth cycle after it falls.
+       The testbench fails a command to a rank whose ``be_refresh_busy`` has
+       been high for four cycles or more
+   * - Bank gap loaded at the select edge (scheduler unit bench)
+     - Two reads to one bank on different rows, tiered in consecutive
+       cycles, with ``bank_gap`` of 0, 1, 2 and 4
+     - The second read is picked in the cycle after the first
+     - The second read is picked ``bank_gap`` + 1 cycles after the first at
+       the earliest, or in the next cycle with a ``bank_gap`` of 0
+   * - Write-buffer read bypass (write-buffer unit bench)
+     - A beat is written into a line at the edge at which the same line is
+       read, with partial and full strobes
+     - The written bytes read back as unknown from the RAM
+     - The read returns the new bytes where the strobe is set and the old
+       ones elsewhere, and the collision is counted
    * - Forward credit taken at select
      - A full-line write W is complete. Two reads of its line follow in
        consecutive cycles while read returns keep the ROB bank's write port

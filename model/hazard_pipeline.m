@@ -16,6 +16,7 @@ const
   -- Rules under check, each switched off by setting it false
   FwdEn: true;
   SelectMasksLive: true;
+  SelectMasksPins: true;
   FwdCreditAtSelect: true;
   ForwardNeverStarved: true;
   ModeIgnoresUnpickable: true;
@@ -373,7 +374,8 @@ ruleset kind: AdmitKind; mask: Mask; nonmod: boolean; beat: EntryCount;
     for e: Entry do
       live[e] := entries[e].tiered & sched_valid(e)
         & (!SelectMasksData | !entries[e].write | entries[e].data_complete)
-        & (!SelectMasksLive | (pins(e) = 0 & !entries[e].merge_pending))
+        & (!SelectMasksPins | pins(e) = 0)
+        & (!SelectMasksLive | !entries[e].merge_pending)
         & (entries[e].forwarded -> (!FwdCreditAtSelect | fwd_used < FwdSlots))
         & (!busy | entries[e].forwarded);
     endfor;
