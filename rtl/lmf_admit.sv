@@ -41,10 +41,10 @@ module lmf_admit
     // Per-bank AXI cap
     input logic [NumBanks-1:0] bank_axi_full,
 
-    // Frees
+    // Frees, from the registered pick
     // Only the entry of a pick is needed to free it.
     /* verilator lint_off UNUSEDSIGNAL */
-    input pick_t           pick_now,
+    input pick_t           pick,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [1:0] rob_free_valid,
     input rob_line_t [1:0] rob_free_line,
@@ -211,7 +211,7 @@ module lmf_admit
       for (int entry = 0; entry < PoolEntries; entry++) begin
         if (take_entry && (free_entry == entry_t'(entry))) begin
           entry_free[entry] <= 1'b0;
-        end else if (pick_now.valid && (pick_now.entry == entry_t'(entry))) begin
+        end else if (pick.valid && (pick.entry == entry_t'(entry))) begin
           entry_free[entry] <= 1'b1;
         end
       end
@@ -219,7 +219,7 @@ module lmf_admit
         logic increment;
         logic decrement;
         increment = take_entry && (winner_req.cls == class_e'(cls));
-        decrement = pick_now.valid && (entry_class[pick_now.entry] == class_e'(cls));
+        decrement = pick.valid && (entry_class[pick.entry] == class_e'(cls));
         if (increment && !decrement) begin
           occupancy[cls] <= occupancy[cls] + CountWidth'(1);
         end else if (decrement && !increment) begin
@@ -320,9 +320,8 @@ module lmf_admit
   else $error("subchannel %0d allocated entry %0d that is not free", Subch, free_entry);
 
   a_free_busy_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_now.valid |-> !entry_free[pick_now.entry])
-  else $error("subchannel %0d freed entry %0d that is already free", Subch, pick_now.entry);
+  assert property (@(posedge clk) disable iff (!rst_n) pick.valid |-> !entry_free[pick.entry])
+  else $error("subchannel %0d freed entry %0d that is already free", Subch, pick.entry);
 
   a_merge_target :
   assert property (@(posedge clk) disable iff (!rst_n) merged |-> !entry_free[lookup_result.target])

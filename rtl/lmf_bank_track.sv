@@ -22,19 +22,18 @@ module lmf_bank_track
     input logic    [NumRanks-1:0] be_refresh_busy,
 
     // Pool changes
-    // Only the DRAM coordinates and source of a new entry are kept, and the registered pick
-    // is read by the assertions alone.
+    // Only the DRAM coordinates and source of a new entry are kept, and only the entry and
+    // bank of a pick.
     /* verilator lint_off UNUSEDSIGNAL */
     input alloc_t alloc,
-    input pick_t  pick_now,
     input pick_t  pick,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // State per entry and per bank
     output logic [PoolEntries-1:0] entry_row_hit,
     output logic [PoolEntries-1:0] entry_bank_ready,
-    output logic [   NumBanks-1:0] bank_axi_full,
-    output logic                   pick_last_to_bank
+    output logic [PoolEntries-1:0] entry_last,
+    output logic [   NumBanks-1:0] bank_axi_full
 );
 
   localparam int unsigned CountWidth = 7;
@@ -45,6 +44,7 @@ module lmf_bank_track
   row_t                                    open_row       [   NumBanks];
   logic  [   NumBanks-1:0][ BusyWidth-1:0] ready_count;
   logic  [   NumBanks-1:0]                 bank_ready;
+  logic  [   NumRanks-1:0]                 refresh_busy_q;
 
   // Entry state
   logic  [PoolEntries-1:0]                 entry_valid;
@@ -52,7 +52,6 @@ module lmf_bank_track
   bank_t                                   entry_bank     [PoolEntries];
   row_t                                    entry_row      [PoolEntries];
   logic  [PoolEntries-1:0]                 row_hit;
-  logic  [PoolEntries-1:0]                 entry_last;
 
   // Bank counts
   logic  [   NumBanks-1:0][CountWidth-1:0] bank_count;
@@ -75,21 +74,31 @@ module lmf_bank_track
   assign alloc_bank = bank_of(alloc.req.dram);
   assign alloc_take = alloc.valid && !alloc.merged;
   assign alloc_axi  = alloc.req.source != SourceCoh;
-  assign pick_bank  = entry_bank[pick_now.entry];
-  assign pick_axi   = entry_axi[pick_now.entry];
+  assign pick_bank  = entry_bank[pick.entry];
+  assign pick_axi   = entry_axi[pick.entry];
 
   // Forwarded reads are served from the write buffer and leave the bank alone.
-  assign pick_mark  = pick_now.valid && !pick_now.forwarded;
+  assign pick_mark  = pick.valid && !pick.forwarded;
 
   // Decode the bank of each change
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       alloc_to_bank[bank]  = alloc_take && (alloc_bank == bank_t'(bank));
-      pick_from_bank[bank] = pick_now.valid && (pick_bank == bank_t'(bank));
+      pick_from_bank[bank] = pick.valid && (pick_bank == bank_t'(bank));
     end
   end
 
-  // Advance the ready counters
+  // Register the refresh levels
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_busy_q <= '0;
+    end else begin
+      refresh_busy_q <= be_refresh_busy;
+    end
+  end
+
+  // Advance the ready counters. The pick raises its bank's counter one edge after the select,
+  // so it loads one less than bank_gap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_count <= '0;
@@ -101,8 +110,9 @@ module lmf_bank_track
         count = ready_count[bank];
         if (!held && (count != '0)) count = count - BusyWidth'(1);
         if (be_evt_valid && (event_bank == bank_t'(bank))) count = be_evt.busy;
-        if (pick_mark && (pick_bank == bank_t'(bank)) && (count < BusyWidth'(bank_gap))) begin
-          count = BusyWidth'(bank_gap);
+        if (pick_mark && (pick_bank == bank_t'(bank)) && (bank_gap != '0) &&
+            (count < BusyWidth'(bank_gap) - BusyWidth'(1))) begin
+          count = BusyWidth'(bank_gap) - BusyWidth'(1);
         end
         ready_count[bank] <= count;
       end
@@ -111,7 +121,7 @@ module lmf_bank_track
 
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      bank_ready[bank] = (ready_count[bank] == '0) && !be_refresh_busy[bank>>BankInRankWidth];
+      bank_ready[bank] = (ready_count[bank] == '0) && !refresh_busy_q[bank>>BankInRankWidth];
     end
   end
 
@@ -149,7 +159,7 @@ module lmf_bank_track
           entry_bank[entry]  <= alloc_bank;
           row_hit[entry]     <= alloc_hit_next;
         end else begin
-          if (pick_now.valid && (pick_now.entry == entry_t'(entry))) entry_valid[entry] <= 1'b0;
+          if (pick.valid && (pick.entry == entry_t'(entry))) entry_valid[entry] <= 1'b0;
           if (be_evt_valid && (entry_bank[entry] == event_bank)) begin
             row_hit[entry] <= be_evt.row_open && (be_evt.row == entry_row[entry]);
           end
@@ -179,14 +189,16 @@ module lmf_bank_track
   end
 
   // Flag full banks and single entries
-  // The entry in alloc is counted here already, so that the admission in the cycle after
-  // it sees the bank's true count.
+  // The entry in alloc is counted here already, so that the admission in the cycle after it
+  // sees every earlier admission and the cap is never exceeded. The cap still counts the entry
+  // that pick names, one cycle longer than needed, to keep a subtraction off the admission path.
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       logic [CountWidth-1:0] axi_count_now;
       logic [CountWidth-1:0] count_now;
       axi_count_now = bank_axi_count[bank] + CountWidth'(alloc_to_bank[bank] && alloc_axi);
-      count_now = bank_count[bank] + CountWidth'(alloc_to_bank[bank]);
+      count_now = bank_count[bank] + CountWidth'(alloc_to_bank[bank]) -
+          CountWidth'(pick_from_bank[bank]);
       bank_axi_full[bank] = axi_count_now >= CountWidth'(bank_queue_max);
       bank_single[bank] = count_now == CountWidth'(1);
     end
@@ -208,14 +220,9 @@ module lmf_bank_track
     end
   end
 
-  assign pick_last_to_bank = pick_now.valid && entry_last[pick_now.entry];
-
   // Assertions
 `ifndef SYNTHESIS
-  entry_t last_pick_entry;
-  int     count_total;
-
-  always_ff @(posedge clk) last_pick_entry <= pick_now.entry;
+  int count_total;
 
   always_comb begin
     count_total = 0;
@@ -227,30 +234,36 @@ module lmf_bank_track
   else $error("allocation of entry %0d that is still valid", alloc.entry);
 
   a_pick_valid_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_now.valid |-> entry_valid[pick_now.entry])
-  else $error("pick of entry %0d that is not valid", pick_now.entry);
+  assert property (@(posedge clk) disable iff (!rst_n) pick.valid |-> entry_valid[pick.entry])
+  else $error("pick of entry %0d that is not valid", pick.entry);
 
   a_pick_bank_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_now.valid |-> (bank_count[pick_bank] != '0))
-  else $error("pick of entry %0d names bank %0d with no entries", pick_now.entry, pick_bank);
+  assert property (@(posedge clk) disable iff (!rst_n) pick.valid |-> (bank_count[pick_bank] != '0))
+  else $error("pick of entry %0d names bank %0d with no entries", pick.entry, pick_bank);
 
   a_pick_bank_axi_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pick_now.valid && pick_axi) |-> (bank_axi_count[pick_bank] != '0))
-  else $error("pick of entry %0d names bank %0d with no AXI entries", pick_now.entry, pick_bank);
+    (pick.valid && pick_axi) |-> (bank_axi_count[pick_bank] != '0))
+  else $error("pick of entry %0d names bank %0d with no AXI entries", pick.entry, pick_bank);
 
   a_pick_bank_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_mark |-> (pick_now.bank == pick_bank))
-  else $error("pick of entry %0d names another bank than the entry holds", pick_now.entry);
-
-  a_pick_registered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_now.valid |=> (pick.valid && (pick.entry == last_pick_entry)))
-  else $error("registered pick does not follow the select stage");
+  assert property (@(posedge clk) disable iff (!rst_n) pick_mark |-> (pick.bank == pick_bank))
+  else $error("pick of entry %0d names another bank than the entry holds", pick.entry);
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_assert
+    a_axi_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_to_bank[bank] && alloc_axi && $stable(
+        bank_queue_max
+    ) |-> (bank_axi_count[bank] < CountWidth'(bank_queue_max)))
+    else
+      $error(
+          "bank %0d takes AXI entry %0d over its cap of %0d",
+          bank,
+          bank_axi_count[bank] + 1,
+          bank_queue_max
+      );
+
     a_count_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
       (bank_count[bank] <= CountWidth'(PoolEntries)) &&

@@ -20,14 +20,14 @@ module lmf_sched
     // New entries
     input alloc_t alloc,
 
-    // Entry state from the other units
+    // Entry state from the other units, all registered
     input logic [PoolEntries-1:0] blocked,
     input logic [PoolEntries-1:0] pinned,
     input logic [PoolEntries-1:0] merge_pending,
     input logic [PoolEntries-1:0] data_complete,
-    input logic [PoolEntries-1:0] complete_now,
     input logic [PoolEntries-1:0] entry_bank_ready,
     input logic [PoolEntries-1:0] entry_row_hit,
+    input logic [PoolEntries-1:0] entry_last,
     input logic [PoolEntries-1:0] qos_urgent,
     input logic [EntryWidth:0]    raw_blocked_reads,
 
@@ -37,12 +37,13 @@ module lmf_sched
     input logic fwd_credit_return,
 
     // Pick
-    output pick_t                   pick_now,
     output pick_t                   pick,
-    input  logic                    pick_last_to_bank,
+    output logic  [PoolEntries-1:0] select_candidate,
     output logic  [PoolEntries-1:0] starve_urgent,
 
     // Dispatch, data from the write buffer one cycle after select
+    output logic       wbuf_rd_valid,
+    output entry_t     wbuf_rd_entry,
     input  line_data_t wbuf_rd_data,
     input  line_mask_t wbuf_rd_mask,
     output logic       be_cmd_valid,
@@ -58,7 +59,6 @@ module lmf_sched
 );
 
   localparam int unsigned NumTiers = 4;
-  localparam int unsigned CreditWidth = 8;
   localparam int unsigned GapWidth = 4;
 
   // Entry payload
@@ -81,6 +81,7 @@ module lmf_sched
 
   logic                                          alloc_new;
   logic                                          alloc_forwarded;
+  logic       [PoolEntries-1:0]                  line_complete;
   logic       [PoolEntries-1:0][PoolEntries-1:0] older;
   logic       [PoolEntries-1:0]                  starve_count_urgent;
   logic       [PoolEntries-1:0]                  wait_urgent;
@@ -92,17 +93,16 @@ module lmf_sched
   tier_e      [PoolEntries-1:0]                  qualified_tier;
 
   logic       [   NumBanks-1:0][   GapWidth-1:0] gap_left;
-  logic                                          gap_start;
+  logic                                          last_pick_bank;
   logic       [   NumBanks-1:0]                  bank_busy_next;
   logic       [PoolEntries-1:0]                  gap_block;
   logic       [   NumTiers-1:0][PoolEntries-1:0] tier_next;
   logic       [   NumTiers-1:0][PoolEntries-1:0] tier_candidates;
 
-  logic       [CreditWidth-1:0]                  be_credits;
-  logic       [CreditWidth-1:0]                  fwd_credits;
   logic                                          be_opened;
   logic                                          be_credit_ok;
   logic                                          fwd_credit_ok;
+  logic                                          fwd_credits_full;
   logic       [PoolEntries-1:0]                  last_bank_block;
   logic       [PoolEntries-1:0]                  live;
   logic       [   NumTiers-1:0][PoolEntries-1:0] masked;
@@ -111,12 +111,14 @@ module lmf_sched
   logic       [PoolEntries-1:0]                  candidates;
   logic       [PoolEntries-1:0]                  winner;
 
+  pick_t                                         pick_now;
   entry_t                                        win_entry;
   dram_addr_t                                    win_dram;
   logic                                          win_write;
   logic                                          win_forwarded;
   entry_t                                        win_source;
   rob_line_t                                     win_rob_line;
+  logic                                          win_last;
   logic                                          spend_be;
   logic                                          spend_fwd;
 
@@ -148,7 +150,7 @@ module lmf_sched
     end
   end
 
-  // Keep the valid bits, cleared at the pick edge
+  // Keep the valid bits, cleared at the select edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid <= '0;
@@ -197,8 +199,8 @@ module lmf_sched
       .entry_forwarded (entry_forwarded),
       .older           (older),
       .eligible        (eligible),
-      .winner          (winner),
-      .bank_picked     (gap_start),
+      .now_valid       (now_valid),
+      .bank_picked     (last_pick_bank),
       .bank_pick_entry (pick.entry),
       .bank_pick_bank  (pick.bank),
       .starve_urgent   (starve_count_urgent),
@@ -206,6 +208,9 @@ module lmf_sched
   );
 
   assign starve_urgent = starve_count_urgent & entry_valid & ~entry_forwarded;
+
+  // Hide a reused line's old data state from qualify
+  assign line_complete = data_complete & ~alloc_hit;
 
   // Qualify
   lmf_sched_qualify u_qualify (
@@ -220,8 +225,7 @@ module lmf_sched
       .blocked         (blocked),
       .pinned          (pinned),
       .merge_pending   (merge_pending),
-      .data_complete   (data_complete),
-      .complete_now    (complete_now),
+      .data_complete   (line_complete),
       .entry_bank_ready(entry_bank_ready),
       .entry_row_hit   (entry_row_hit),
       .qos_urgent      (qos_urgent),
@@ -247,21 +251,21 @@ module lmf_sched
       .read_pending     (read_pending),
       .write_pending    (write_pending),
       .raw_blocked_reads(raw_blocked_reads),
-      .write_picked     (spend_be && win_write),
-      .read_picked      (spend_be && !win_write),
+      .write_picked     (last_pick_bank && pick.write),
+      .read_picked      (last_pick_bank && !pick.write),
       .mode             (mode)
   );
 
-  // Track the banks of recent picks
-  assign gap_start = pick.valid && !pick.forwarded;
+  // Start the bank gap at the select edge
+  assign last_pick_bank = pick.valid && !pick.forwarded;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gap_left <= '0;
     end else begin
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-        if (gap_start && pick.bank == bank_t'(bank)) begin
-          gap_left[bank] <= sched_regs.bank_gap == '0 ? '0 : sched_regs.bank_gap - 1'b1;
+        if (spend_be && pick_now.bank == bank_t'(bank)) begin
+          gap_left[bank] <= sched_regs.bank_gap;
         end else if (gap_left[bank] != '0) begin
           gap_left[bank] <= gap_left[bank] - 1'b1;
         end
@@ -269,19 +273,18 @@ module lmf_sched
     end
   end
 
-  // Mark the banks still closed to the next select. The last pick's bank is compared in the
-  // select cycle itself.
+  // Mark the banks still closed in the next select cycle. The bank picked at the last edge is
+  // masked in the select stage itself.
   always_comb begin
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      bank_busy_next[bank] = gap_left[bank] > GapWidth'(1) ||
-          (gap_start && pick.bank == bank_t'(bank) && sched_regs.bank_gap > GapWidth'(1));
+      bank_busy_next[bank] = gap_left[bank] > GapWidth'(1);
     end
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
       gap_block[entry] = !entry_forwarded[entry] && bank_busy_next[entry_bank[entry]];
     end
   end
 
-  // Split the qualified entries by tier. The valid bits drop at the pick edge, so they also
+  // Split the qualified entries by tier. The valid bits drop at the select edge, so they also
   // remove the entries picked since qualification.
   always_comb begin
     for (int unsigned tier = 0; tier < NumTiers; tier++) begin
@@ -292,21 +295,23 @@ module lmf_sched
     end
   end
 
+  // Register the tiers and the candidate set that the hazard unit reads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tier_candidates <= '0;
+      tier_candidates  <= '0;
+      select_candidate <= '0;
     end else begin
       tier_candidates <= tier_next;
+      select_candidate <= tier_next[TierUrgent] | tier_next[TierCoh] | tier_next[TierHit] |
+          tier_next[TierRest];
     end
   end
 
-  // Mask with the live state
-  assign be_credit_ok  = be_credits != '0;
-  assign fwd_credit_ok = fwd_credits != '0;
-
+  // Mask with the registered state that can change after qualification. Qualify does not wait
+  // for write data, so a write needs its data here.
   always_comb begin
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
-      last_bank_block[entry] = gap_start && sched_regs.bank_gap != '0 &&
+      last_bank_block[entry] = last_pick_bank && sched_regs.bank_gap != '0 &&
           entry_bank[entry] == pick.bank;
       if (entry_forwarded[entry]) begin
         live[entry] = fwd_credit_ok;
@@ -314,8 +319,7 @@ module lmf_sched
         live[entry] = be_credit_ok && !last_bank_block[entry];
       end
       live[entry] = live[entry] && entry_valid[entry] && !pinned[entry] &&
-          (!entry_write[entry] || ((data_complete[entry] || complete_now[entry]) &&
-          (!merge_pending[entry] || complete_now[entry])));
+          (!entry_write[entry] || (data_complete[entry] && !merge_pending[entry]));
     end
     for (int unsigned tier = 0; tier < NumTiers; tier++) begin
       masked[tier] = tier_candidates[tier] & live;
@@ -350,6 +354,7 @@ module lmf_sched
     win_forwarded = 1'b0;
     win_source    = '0;
     win_rob_line  = '0;
+    win_last      = 1'b0;
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
       if (winner[entry]) begin
         win_entry     = win_entry | entry_t'(entry);
@@ -358,6 +363,7 @@ module lmf_sched
         win_forwarded = win_forwarded | entry_forwarded[entry];
         win_source    = win_source | entry_source[entry];
         win_rob_line  = win_rob_line | entry_rob_line[entry];
+        win_last      = win_last | entry_last[entry];
       end
     end
   end
@@ -374,8 +380,12 @@ module lmf_sched
     pick_now.mode         = mode;
   end
 
-  assign spend_be  = pick_now.valid && !win_forwarded;
+  assign spend_be = pick_now.valid && !win_forwarded;
   assign spend_fwd = pick_now.valid && win_forwarded;
+
+  // Address the write-buffer line of a write or a forwarded read
+  assign wbuf_rd_valid = pick_now.valid && (win_write || win_forwarded);
+  assign wbuf_rd_entry = win_forwarded ? win_source : win_entry;
 
   // Register the pick
   always_ff @(posedge clk or negedge rst_n) begin
@@ -395,30 +405,46 @@ module lmf_sched
     pick_evt.mode      = pick.mode;
   end
 
-  // Load the back-end credits when the back end opens. A credit pulse in that cycle is
-  // dropped, because no command of this block can be outstanding yet.
+  // Load the back-end credits when the back end opens. Credit pulses before and in that cycle
+  // are dropped, because no command of this block can be outstanding yet.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      be_opened  <= 1'b0;
-      be_credits <= '0;
-    end else if (!be_opened) begin
-      if (be_open) begin
-        be_opened  <= 1'b1;
-        be_credits <= Cfg.be_credits;
-      end
-    end else begin
-      be_credits <= be_credits + CreditWidth'(be_cmd_credit) - CreditWidth'(spend_be);
+      be_opened <= 1'b0;
+    end else if (be_open) begin
+      be_opened <= 1'b1;
     end
   end
 
+  // Only the counters' zero and full flags are needed here.
+  /* verilator lint_off PINCONNECTEMPTY */
+  lmf_credit_count #(
+      .Max(int'(Cfg.be_credits))
+  ) u_be_credits (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (be_open && !be_opened),
+      .credit_take  (spend_be),
+      .credit_return(be_opened && be_cmd_credit),
+      .count        (),
+      .available    (be_credit_ok),
+      .full         ()
+  );
+
   // Forward credits
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_credits <= Cfg.fwd_buffer_lines;
-    end else begin
-      fwd_credits <= fwd_credits + CreditWidth'(fwd_credit_return) - CreditWidth'(spend_fwd);
-    end
-  end
+  lmf_credit_count #(
+      .Max      (int'(Cfg.fwd_buffer_lines)),
+      .ResetFull(1'b1)
+  ) u_fwd_credits (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (1'b0),
+      .credit_take  (spend_fwd),
+      .credit_return(fwd_credit_return),
+      .count        (),
+      .available    (fwd_credit_ok),
+      .full         (fwd_credits_full)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Dispatch register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -436,7 +462,7 @@ module lmf_sched
       cmd_write        <= win_write;
       cmd_dram         <= win_dram;
       cmd_tag          <= win_write ? '0 : rob_tag_t'({Subch[0], win_rob_line});
-      cmd_last_to_bank <= pick_last_to_bank;
+      cmd_last_to_bank <= win_last;
       cmd_urgent       <= win_tier == TierUrgent;
     end
     if (spend_fwd) begin
@@ -458,7 +484,7 @@ module lmf_sched
   assign fwd_data = wbuf_rd_data;
 
   // Status
-  assign empty = !(|now_valid) && fwd_credits == Cfg.fwd_buffer_lines;
+  assign empty = !(|now_valid) && fwd_credits_full;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -475,33 +501,35 @@ module lmf_sched
         tier_candidates[pick_now.tier][pick_now.entry] && !pinned[pick_now.entry])
   else $error("pick of entry %0d that is not valid and eligible", pick_now.entry);
 
-  pick_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_now.valid |-> (pick_now.forwarded ? fwd_credits != '0 : be_credits != '0))
-  else $error("pick of entry %0d without a credit", pick_now.entry);
-
   pick_write_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_now.valid && pick_now.write |->
-        (data_complete[pick_now.entry] || complete_now[pick_now.entry]) &&
-        (!merge_pending[pick_now.entry] || complete_now[pick_now.entry]))
+        data_complete[pick_now.entry] && !merge_pending[pick_now.entry])
   else $error("pick of write entry %0d without its data", pick_now.entry);
+
+  // Track the forwarded reads from the scheduler's own entries, with the one in alloc, so that a
+  // lost pin shows up independently of the hazard unit's count.
+  logic [PoolEntries-1:0] pinning_reads;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      if (alloc_hit[entry]) begin
+        pinning_reads[entry] = alloc_forwarded && alloc.target == win_entry;
+      end else begin
+        pinning_reads[entry] = entry_valid[entry] && entry_forwarded[entry] &&
+            entry_source[entry] == win_entry;
+      end
+    end
+  end
+
+  pick_write_unpinned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_now.valid && pick_now.write |-> pinning_reads == '0)
+  else $error("pick of write entry %0d while a forwarded read pins it", $sampled(pick_now.entry));
 
   alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_new |-> !entry_valid[alloc.entry])
   else $error("allocation of entry %0d, which is in use", alloc.entry);
-
-  be_credit_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    be_credits <= Cfg.be_credits && !(be_opened && be_cmd_credit && !spend_be &&
-        be_credits == Cfg.be_credits))
-  else $error("back-end credits out of bounds: %0d", be_credits);
-
-  fwd_credit_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fwd_credits <= Cfg.fwd_buffer_lines && !(fwd_credit_return && !spend_fwd &&
-        fwd_credits == Cfg.fwd_buffer_lines))
-  else $error("forward credits out of bounds: %0d", fwd_credits);
 `endif
 
 endmodule

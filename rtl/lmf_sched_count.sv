@@ -22,9 +22,9 @@ module lmf_sched_count
     input logic [Entries-1:0]                    entry_forwarded,
     input logic [Entries-1:0][      Entries-1:0] older,
 
-    // Qualify result and the select winner of this cycle
+    // Qualify result, and the entries valid or being allocated this cycle
     input logic [Entries-1:0] eligible,
-    input logic [Entries-1:0] winner,
+    input logic [Entries-1:0] now_valid,
 
     // Last cycle's pick of a bank
     input logic                     bank_picked,
@@ -50,14 +50,14 @@ module lmf_sched_count
     end
   end
 
-  // Count, clearing at the pick edge
+  // Count, clearing while the entry is free
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       starve_count <= '0;
       wait_count   <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
-        if (winner[entry]) begin
+        if (!now_valid[entry]) begin
           starve_count[entry] <= '0;
           wait_count[entry]   <= '0;
         end else begin
@@ -91,7 +91,7 @@ module lmf_sched_count
       bypass_seen <= '0;
     end else begin
       for (int unsigned entry = 0; entry < Entries; entry++) begin
-        if (winner[entry]) begin
+        if (!now_valid[entry]) begin
           bypass_seen[entry] <= '0;
         end else if (bypassed[entry] && !bypass_seen[entry][StarveWidth]) begin
           bypass_seen[entry] <= bypass_seen[entry] + 1'b1;

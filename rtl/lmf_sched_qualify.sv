@@ -20,7 +20,6 @@ module lmf_sched_qualify
     input logic [PoolEntries-1:0] pinned,
     input logic [PoolEntries-1:0] merge_pending,
     input logic [PoolEntries-1:0] data_complete,
-    input logic [PoolEntries-1:0] complete_now,
     input logic [PoolEntries-1:0] entry_bank_ready,
     input logic [PoolEntries-1:0] entry_row_hit,
     input logic [PoolEntries-1:0] qos_urgent,
@@ -42,10 +41,12 @@ module lmf_sched_qualify
   logic   [PoolEntries-1:0] pickable_read;
   logic   [PoolEntries-1:0] starving;
   logic   [PoolEntries-1:0] urgent;
+  logic   [PoolEntries-1:0] ready_but_data;
   logic   [PoolEntries-1:0] ready;
   logic   [PoolEntries-1:0] mode_allowed;
   logic   [PoolEntries-1:0] row_hit;
   logic   [PoolEntries-1:0] hit_blocked;
+  logic   [PoolEntries-1:0] qualify_ok;
   logic   [   NumBanks-1:0] bank_starving;
   logic   [   NumBanks-1:0][PoolEntries-1:0] starving_in_bank;
   tier_e  [PoolEntries-1:0] tier;
@@ -53,15 +54,14 @@ module lmf_sched_qualify
   // Sort out what could be picked, ignoring the mode
   always_comb begin
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
-      data_ready[entry] = !entry_write[entry] ||
-          ((data_complete[entry] || complete_now[entry]) &&
-           (!merge_pending[entry] || complete_now[entry]));
+      data_ready[entry] = !entry_write[entry] || (data_complete[entry] && !merge_pending[entry]);
       pickable_write[entry] = entry_valid[entry] && entry_write[entry] && !blocked[entry] &&
           !pinned[entry] && data_ready[entry];
       pickable_read[entry] = entry_valid[entry] && !entry_write[entry] &&
           !entry_forwarded[entry] && !blocked[entry];
-      ready[entry] = entry_valid[entry] && !blocked[entry] && !pinned[entry] &&
-          data_ready[entry] && (entry_bank_ready[entry] || entry_forwarded[entry]);
+      ready_but_data[entry] = entry_valid[entry] && !blocked[entry] && !pinned[entry] &&
+          (entry_bank_ready[entry] || entry_forwarded[entry]);
+      ready[entry] = ready_but_data[entry] && data_ready[entry];
       starving[entry] = starve_urgent[entry] && !entry_forwarded[entry];
       urgent[entry] = starving[entry] || wait_urgent[entry] || qos_urgent[entry];
       row_hit[entry] = entry_forwarded[entry] || entry_row_hit[entry];
@@ -104,6 +104,13 @@ module lmf_sched_qualify
     end
   end
 
+  // Qualify without waiting for write data, which the select stage checks
+  always_comb begin
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      qualify_ok[entry] = ready_but_data[entry] && mode_allowed[entry] && !hit_blocked[entry];
+    end
+  end
+
   // Rank each entry
   always_comb begin
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
@@ -125,7 +132,7 @@ module lmf_sched_qualify
       qualified      <= '0;
       qualified_tier <= {PoolEntries{TierRest}};
     end else begin
-      qualified      <= eligible;
+      qualified      <= qualify_ok;
       qualified_tier <= tier;
     end
   end

@@ -66,17 +66,18 @@ module lmf_subch
 
   lookup_t                          lookup;
   lookup_result_t                   lookup_result;
-  pick_t                            pick_now;
   logic           [   NumBanks-1:0] bank_axi_full;
   logic                             pool_empty;
   logic                             sched_empty;
-  logic                             pick_last_to_bank;
+  logic           [PoolEntries-1:0] select_candidate;
+  logic           [PoolEntries-1:0] entry_last;
   logic           [PoolEntries-1:0] blocked;
   logic           [PoolEntries-1:0] pinned;
   logic           [PoolEntries-1:0] merge_pending;
   logic           [PoolEntries-1:0] starve_urgent;
   logic           [   EntryWidth:0] raw_blocked_reads;
   logic           [PoolEntries-1:0] data_complete;
+  logic           [PoolEntries-1:0] data_complete_q;
   logic           [PoolEntries-1:0] complete_now;
   logic           [PoolEntries-1:0] all_bytes;
   logic           [PoolEntries-1:0] entry_row_hit;
@@ -112,7 +113,7 @@ module lmf_subch
       .lookup(lookup),
       .lookup_result(lookup_result),
       .bank_axi_full(bank_axi_full),
-      .pick_now(pick_now),
+      .pick(pick),
       .rob_free_valid(rob_free_valid),
       .rob_free_line(rob_free_line),
       .alloc(alloc),
@@ -131,7 +132,8 @@ module lmf_subch
       .rst_n(rst_n),
       .lookup(lookup),
       .lookup_result(lookup_result),
-      .pick_now(pick_now),
+      .pick(pick),
+      .select_candidate(select_candidate),
       .data_complete(data_complete),
       .complete_now(complete_now),
       .all_bytes(all_bytes),
@@ -143,13 +145,11 @@ module lmf_subch
   );
 
   // Write buffer
-  assign wbuf_rd_valid = pick_now.valid && (pick_now.write || pick_now.forwarded);
-  assign wbuf_rd_entry = pick_now.forwarded ? pick_now.source_entry : pick_now.entry;
-
   lmf_wbuf #(
       .Cfg(Cfg),
       .wbuf_wr_t(wbuf_wr_t),
-      .alloc_t(alloc_t)
+      .alloc_t(alloc_t),
+      .pick_t(pick_t)
   ) u_wbuf (
       .clk(clk),
       .rst_n(rst_n),
@@ -159,9 +159,11 @@ module lmf_subch
       .alloc(alloc),
       .rd_valid(wbuf_rd_valid),
       .rd_entry(wbuf_rd_entry),
+      .pick(pick),
       .rd_data(wbuf_rd_data),
       .rd_mask(wbuf_rd_mask),
       .data_complete(data_complete),
+      .data_complete_q(data_complete_q),
       .complete_now(complete_now),
       .all_bytes(all_bytes)
   );
@@ -180,12 +182,11 @@ module lmf_subch
       .be_evt(be_evt),
       .be_refresh_busy(be_refresh_busy),
       .alloc(alloc),
-      .pick_now(pick_now),
       .pick(pick),
       .entry_row_hit(entry_row_hit),
       .entry_bank_ready(entry_bank_ready),
-      .bank_axi_full(bank_axi_full),
-      .pick_last_to_bank(pick_last_to_bank)
+      .entry_last(entry_last),
+      .bank_axi_full(bank_axi_full)
   );
 
   // Scheduler
@@ -203,19 +204,20 @@ module lmf_subch
       .blocked(blocked),
       .pinned(pinned),
       .merge_pending(merge_pending),
-      .data_complete(data_complete),
-      .complete_now(complete_now),
+      .data_complete(data_complete_q),
       .entry_bank_ready(entry_bank_ready),
       .entry_row_hit(entry_row_hit),
+      .entry_last(entry_last),
       .qos_urgent(qos_urgent),
       .raw_blocked_reads(raw_blocked_reads),
       .be_open(be_open),
       .be_cmd_credit(be_cmd_credit),
       .fwd_credit_return(fwd_credit_return),
-      .pick_now(pick_now),
       .pick(pick),
-      .pick_last_to_bank(pick_last_to_bank),
+      .select_candidate(select_candidate),
       .starve_urgent(starve_urgent),
+      .wbuf_rd_valid(wbuf_rd_valid),
+      .wbuf_rd_entry(wbuf_rd_entry),
       .wbuf_rd_data(wbuf_rd_data),
       .wbuf_rd_mask(wbuf_rd_mask),
       .be_cmd_valid(be_cmd_valid),

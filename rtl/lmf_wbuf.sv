@@ -5,7 +5,8 @@ module lmf_wbuf
 #(
     parameter lmf_cfg_t Cfg = LmfCfgDefault,
     parameter type wbuf_wr_t = lmf_pkg::wbuf_wr_t,
-    parameter type alloc_t = lmf_pkg::alloc_t
+    parameter type alloc_t = lmf_pkg::alloc_t,
+    parameter type pick_t = lmf_pkg::pick_t
 ) (
     input logic clk,
     /* verilator lint_off SYNCASYNCNET */
@@ -24,20 +25,35 @@ module lmf_wbuf
     input alloc_t alloc,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Read for dispatch and forwarding, data one cycle later
-    input  logic       rd_valid,
-    input  entry_t     rd_entry,
+    // Read for dispatch and forwarding, addressed by the select stage
+    input logic   rd_valid,
+    input entry_t rd_entry,
+
+    // Data of that read in the next cycle, when pick names it
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Bank, tier and mode of the pick are not needed here.
+    input  pick_t      pick,
+    /* verilator lint_on UNUSEDSIGNAL */
     output line_data_t rd_data,
     output line_mask_t rd_mask,
 
-    // Line state
+    // Line state, with and without the clear of the line in alloc
     output logic [PoolEntries-1:0] data_complete,
+    output logic [PoolEntries-1:0] data_complete_q,
     output logic [PoolEntries-1:0] complete_now,
     output logic [PoolEntries-1:0] all_bytes
 );
 
   localparam int unsigned CohWriter = NumSources - 1;
   localparam int unsigned ByteWidth = 8;
+
+  function automatic line_data_t beat_bits(line_mask_t strb);
+    line_data_t bits;
+    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+      bits[byte_index*ByteWidth+:ByteWidth] = {ByteWidth{strb[byte_index]}};
+    end
+    return bits;
+  endfunction
 
   typedef logic [PortWidth-1:0] port_index_t;
 
@@ -50,13 +66,15 @@ module lmf_wbuf
   logic        [PoolEntries-1:0][StrbWidth-1:0] byte_enable;
   logic        [PoolEntries-1:0][StrbWidth-1:0] byte_enable_next;
   logic        [PoolEntries-1:0]                data_complete_next;
-  logic        [PoolEntries-1:0]                data_complete_q;
   logic        [PoolEntries-1:0]                clear_mask;
-  logic                                         read_hit;
   line_data_t                                   array_data;
-  line_data_t                                   bypass_data;
-  line_mask_t                                   bypass_strb;
-  line_mask_t                                   read_mask;
+  logic                                         read_valid;
+  entry_t                                       read_entry;
+  logic                                         written_valid;
+  entry_t                                       written_entry;
+  line_data_t                                   written_data;
+  line_mask_t                                   written_strb;
+  logic                                         read_hit;
 
   function automatic int unsigned port_after(port_index_t base, int unsigned step);
     int unsigned port;
@@ -110,11 +128,7 @@ module lmf_wbuf
     end
   end
 
-  always_comb begin
-    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-      beat_bit_mask[byte_index*ByteWidth+:ByteWidth] = {ByteWidth{beat.strb[byte_index]}};
-    end
-  end
+  assign beat_bit_mask = beat_bits(beat.strb);
 
   // Line array
   lmf_ram_1r1w #(
@@ -176,52 +190,87 @@ module lmf_wbuf
     end
   end
 
-  // Capture the beat that writes the line being read
-  assign read_hit = beat_valid && rd_valid && beat.entry == rd_entry;
+  // Name the line read at the last edge
+  assign read_valid = pick.valid && (pick.write || pick.forwarded);
+  assign read_entry = pick.forwarded ? pick.source_entry : pick.entry;
 
+  // Keep the beat of the last edge for the bypass
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bypass_strb <= '0;
-      read_mask   <= '0;
-    end else if (rd_valid) begin
-      bypass_strb <= read_hit ? beat.strb : '0;
-      read_mask   <= byte_enable_next[rd_entry];
+      written_valid <= 1'b0;
+    end else begin
+      written_valid <= beat_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_valid) begin
-      bypass_data <= beat.data;
+    if (beat_valid) begin
+      written_entry <= beat.entry;
+      written_data  <= beat.data;
+      written_strb  <= beat.strb;
     end
   end
 
-  // Merge bypassed bytes over the array word
+  // Replace the bytes written at the read edge, which the RAM returns as unknown. Both sides
+  // of the compare are registers.
+  assign read_hit = read_valid && written_valid && written_entry == read_entry;
+
   always_comb begin
     for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-      rd_data[byte_index*ByteWidth+:ByteWidth] = bypass_strb[byte_index] ?
-          bypass_data[byte_index*ByteWidth+:ByteWidth] :
+      rd_data[byte_index*ByteWidth+:ByteWidth] = read_hit && written_strb[byte_index] ?
+          written_data[byte_index*ByteWidth+:ByteWidth] :
           array_data[byte_index*ByteWidth+:ByteWidth];
     end
   end
 
-  assign rd_mask = read_mask;
+  assign rd_mask = byte_enable[read_entry];
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [PoolEntries-1:0] allocated;
-  logic                   read_pending;
+  logic        [PoolEntries-1:0] allocated;
+  logic                          read_pending;
+  entry_t                        read_addressed;
+  int unsigned                   collisions;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated    <= '0;
       read_pending <= 1'b0;
+      collisions   <= 0;
     end else begin
       if (clear_line) begin
         allocated[alloc.entry] <= 1'b1;
       end
       read_pending <= rd_valid;
+      if (read_hit) begin
+        collisions <= collisions + 1;
+      end
     end
   end
+
+  always_ff @(posedge clk) begin
+    read_addressed <= rd_entry;
+  end
+
+  read_follows_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_pending == read_valid && (!read_valid || read_addressed == read_entry))
+  else $error("lmf_wbuf: pick does not name the line read at the last edge");
+
+  bypass_written_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_hit |-> ((rd_data ^ written_data) & beat_bits(
+      written_strb
+  )) == '0)
+  else
+    $error(
+        "lmf_wbuf: collision %0d on line %0d returned other bytes than written",
+        collisions,
+        read_entry
+    );
+
+  read_write_collision :
+  cover property (@(posedge clk) disable iff (!rst_n) read_hit);
 
   ready_only_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_ready & ~wr_valid) == '0);
