@@ -20,7 +20,6 @@ package lmf_sched_ref_pkg;
     bit         pinned[Entries];
     bit         merge_pending[Entries];
     bit         data_complete[Entries];
-    bit         complete_now[Entries];
     bit         bank_ready[Entries];
     bit         row_hit[Entries];
     bit         qos_urgent[Entries];
@@ -82,8 +81,9 @@ package lmf_sched_ref_pkg;
     // Picks taken from a lower tier because the live state emptied the higher one
     int          fallbacks;
 
-    // This cycle's qualify result
+    // This cycle's qualify result, and eligibility with write data for the wait counters
     bit          elig_now        [Entries];
+    bit          elig_with_data  [Entries];
     tier_e       tier_now        [Entries];
     longint      occupant_now    [Entries];
     bit          view_valid      [Entries];
@@ -124,10 +124,16 @@ package lmf_sched_ref_pkg;
           int'(address.bank_group) * NumBanksPerGroup + int'(address.bank);
     endfunction
 
+    // Write data as the select stage reads it, from the write buffer's register
     function bit data_ready(int e, bit is_write, const ref ref_inputs_t in);
       if (!is_write) return 1;
-      if (in.complete_now[e]) return 1;
       return in.data_complete[e] && !in.merge_pending[e];
+    endfunction
+
+    // Write data as qualify reads it, with a reused line's old state hidden
+    function bit data_ready_now(int e, bit is_write, const ref ref_inputs_t in);
+      if (in.alloc_valid && !in.alloc_merged && in.alloc_entry == e) return !is_write;
+      return data_ready(e, is_write, in);
     endfunction
 
     // Qualify every entry as the rules say
@@ -159,17 +165,18 @@ package lmf_sched_ref_pkg;
       write_pending = 0;
       foreach (valid[e]) begin
         if (!view_valid[e] || in.blocked[e]) continue;
-        if (view_write[e] && !in.pinned[e] && data_ready(e, 1, in)) write_pending = 1;
+        if (view_write[e] && !in.pinned[e] && data_ready_now(e, 1, in)) write_pending = 1;
         if (!view_write[e] && !view_forwarded[e]) read_pending = 1;
       end
 
       foreach (bank_has_starving[b]) bank_has_starving[b] = 0;
       foreach (valid[e]) begin
         ready[e] = view_valid[e] && !in.blocked[e] && !in.pinned[e] &&
-            data_ready(e, view_write[e], in) && (view_forwarded[e] || in.bank_ready[e]);
+            (view_forwarded[e] || in.bank_ready[e]);
         starving[e] = !view_forwarded[e] && starve[e] >= int'(regs.starve_threshold);
         urgent[e] = starving[e] || waited[e] >= int'(regs.wait_limit) || in.qos_urgent[e];
-        if (starving[e] && ready[e]) bank_has_starving[view_bank[e]] = 1;
+        if (starving[e] && ready[e] && data_ready_now(e, view_write[e], in))
+          bank_has_starving[view_bank[e]] = 1;
       end
 
       foreach (valid[e]) begin
@@ -177,9 +184,11 @@ package lmf_sched_ref_pkg;
         if (view_forwarded[e] || urgent[e] || view_cls[e] == ClassCoh) allowed = 1;
         else if (view_write[e]) allowed = mode == ModeWrite || !read_pending;
         else allowed = mode == ModeRead || !write_pending;
+        // Qualify does not wait for write data
         elig_now[e] = ready[e] && allowed;
         if (!urgent[e] && !view_forwarded[e] && in.row_hit[e] && bank_has_starving[view_bank[e]])
           elig_now[e] = 0;
+        elig_with_data[e] = elig_now[e] && data_ready_now(e, view_write[e], in);
         if (urgent[e]) tier_now[e] = TierUrgent;
         else if (view_cls[e] == ClassCoh) tier_now[e] = TierCoh;
         else if (view_forwarded[e] || in.row_hit[e]) tier_now[e] = TierHit;
@@ -187,7 +196,8 @@ package lmf_sched_ref_pkg;
       end
     endfunction
 
-    // Pick from the qualification of two cycles ago, masked with the live state
+    // Pick from the qualification of two cycles ago, masked with the registered state that can
+    // change after qualification
     function ref_pick_t select(longint cycle, const ref ref_inputs_t in);
       ref_pick_t result;
       int best_tier;
@@ -248,12 +258,14 @@ package lmf_sched_ref_pkg;
       read_pending   = 0;
       foreach (valid[e]) begin
         if (!view_valid[e] || in.blocked[e]) continue;
-        if (view_write[e] && !in.pinned[e] && data_ready(e, 1, in)) pending_writes++;
+        if (view_write[e] && !in.pinned[e] && data_ready_now(e, 1, in)) pending_writes++;
         if (!view_write[e] && !view_forwarded[e]) read_pending = 1;
       end
       write_pending = pending_writes > 0;
-      write_picked  = picked.valid && picked.write;
-      read_picked   = picked.valid && !picked.write && !picked.forwarded;
+
+      // The mode unit counts the registered pick
+      write_picked  = last_pick.valid && last_pick.write;
+      read_picked   = last_pick.valid && !last_pick.write && !last_pick.forwarded;
       if (mode == ModeRead) begin
         enter = pending_writes + in.raw_blocked_reads >= int'(regs.write_high) ||
             (write_pending && !read_pending) ||
@@ -279,19 +291,19 @@ package lmf_sched_ref_pkg;
         end
       end
 
-      // Bypass counts for last cycle's bank pick
-      if (last_pick.valid && !last_pick.forwarded) begin
-        foreach (valid[e]) begin
-          if (valid[e] && !forwarded[e] && bank_index(
-                  dram[e]
-              ) == last_pick.bank && order[e] < last_pick_order && starve[e] < 255)
-            starve[e]++;
-        end
-      end
-
-      // Wait counts
+      // Bypass counts for last cycle's bank pick, and wait counts. Both clear while the entry
+      // is neither valid nor being allocated.
       foreach (valid[e]) begin
-        if (elig_now[e] && waited[e] < 4095) waited[e]++;
+        if (!view_valid[e]) begin
+          starve[e] = 0;
+          waited[e] = 0;
+          continue;
+        end
+        if (last_pick.valid && !last_pick.forwarded && valid[e] && !forwarded[e] && bank_index(
+                dram[e]
+            ) == last_pick.bank && order[e] < last_pick_order && starve[e] < 255)
+          starve[e]++;
+        if (elig_with_data[e] && waited[e] < 4095) waited[e]++;
       end
 
       // Credits
@@ -312,8 +324,6 @@ package lmf_sched_ref_pkg;
       if (picked.valid) begin
         last_pick_order = order[picked.entry];
         valid[picked.entry] = 0;
-        starve[picked.entry] = 0;
-        waited[picked.entry] = 0;
         if (!picked.forwarded) begin
           bank_pick_cycle.push_back(cycle);
           bank_pick_bank.push_back(picked.bank);

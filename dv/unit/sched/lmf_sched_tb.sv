@@ -19,9 +19,9 @@ module lmf_sched_tb #(
   logic        [PoolEntries-1:0] pinned;
   logic        [PoolEntries-1:0] merge_pending;
   logic        [PoolEntries-1:0] data_complete;
-  logic        [PoolEntries-1:0] complete_now;
   logic        [PoolEntries-1:0] entry_bank_ready;
   logic        [PoolEntries-1:0] entry_row_hit;
+  logic        [PoolEntries-1:0] entry_last;
   logic        [PoolEntries-1:0] qos_urgent;
   logic        [   EntryWidth:0] raw_blocked_reads;
   logic                          be_open;
@@ -29,8 +29,10 @@ module lmf_sched_tb #(
   logic                          fwd_credit_return;
   pick_t                         pick_now;
   pick_t                         pick;
-  logic                          pick_last_to_bank;
+  logic        [PoolEntries-1:0] select_candidate;
   logic        [PoolEntries-1:0] starve_urgent;
+  logic                          wbuf_rd_valid;
+  entry_t                        wbuf_rd_entry;
   line_data_t                    wbuf_rd_data;
   line_mask_t                    wbuf_rd_mask;
   logic                          be_cmd_valid;
@@ -54,18 +56,19 @@ module lmf_sched_tb #(
       .pinned           (pinned),
       .merge_pending    (merge_pending),
       .data_complete    (data_complete),
-      .complete_now     (complete_now),
       .entry_bank_ready (entry_bank_ready),
       .entry_row_hit    (entry_row_hit),
+      .entry_last       (entry_last),
       .qos_urgent       (qos_urgent),
       .raw_blocked_reads(raw_blocked_reads),
       .be_open          (be_open),
       .be_cmd_credit    (be_cmd_credit),
       .fwd_credit_return(fwd_credit_return),
-      .pick_now         (pick_now),
       .pick             (pick),
-      .pick_last_to_bank(pick_last_to_bank),
+      .select_candidate (select_candidate),
       .starve_urgent    (starve_urgent),
+      .wbuf_rd_valid    (wbuf_rd_valid),
+      .wbuf_rd_entry    (wbuf_rd_entry),
       .wbuf_rd_data     (wbuf_rd_data),
       .wbuf_rd_mask     (wbuf_rd_mask),
       .be_cmd_valid     (be_cmd_valid),
@@ -77,6 +80,9 @@ module lmf_sched_tb #(
       .mode             (mode),
       .empty            (empty)
   );
+
+  // The select result has no port, so the bench compares it inside the design
+  assign pick_now = dut.pick_now;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -95,6 +101,9 @@ module lmf_sched_tb #(
   int                             entry_bank            [Entries];
   longint                         entry_alloc_cycle     [Entries];
   int                             entry_tag             [Entries];
+  bit                             entry_forwarded       [Entries];
+  int                             entry_target          [Entries];
+  logic         [PoolEntries-1:0] random_pins;
 
   // Back-end and forward-buffer stand-ins
   longint                         credit_due            [      $];
@@ -160,9 +169,12 @@ module lmf_sched_tb #(
     return address;
   endfunction
 
+  // An entry picked in cycle P is free to admission from P+1 and allocated in P+3 at the earliest
   function automatic int free_entry();
     int candidates[$];
-    for (int e = 0; e < Entries; e++) if (!in_use[e]) candidates.push_back(e);
+    for (int e = 0; e < Entries; e++) begin
+      if (!in_use[e] && cycle >= entry_pick_cycle[e] + 2) candidates.push_back(e);
+    end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1)];
   endfunction
@@ -194,7 +206,6 @@ module lmf_sched_tb #(
       in.pinned[e]        = pinned[e];
       in.merge_pending[e] = merge_pending[e];
       in.data_complete[e] = data_complete[e];
-      in.complete_now[e]  = complete_now[e];
       in.bank_ready[e]    = entry_bank_ready[e];
       in.row_hit[e]       = entry_row_hit[e];
       in.qos_urgent[e]    = qos_urgent[e];
@@ -246,6 +257,25 @@ module lmf_sched_tb #(
            expected.entry,
            expected.tier.name()
            ));
+    end
+
+    // Write-buffer read address, driven by the select stage
+    if (wbuf_rd_valid != (actual.valid && (actual.write || actual.forwarded))) begin
+      fail($sformatf("write-buffer read valid %0d with pick %0d", wbuf_rd_valid, actual.valid));
+    end else if (wbuf_rd_valid &&
+                 int'(wbuf_rd_entry) != (actual.forwarded ? actual.source_entry : actual.entry)) begin
+      fail($sformatf(
+           "write-buffer read of line %0d for pick of entry %0d", wbuf_rd_entry, actual.entry));
+    end
+
+    // Candidates: every pick is one, and every candidate qualified two cycles ago
+    if (actual.valid && !select_candidate[actual.entry]) begin
+      fail($sformatf("entry %0d picked without being a select candidate", actual.entry));
+    end
+    for (int e = 0; e < Entries; e++) begin
+      if (select_candidate[e] && !model.elig_history[0][e]) begin
+        fail($sformatf("entry %0d is a select candidate without qualifying", e));
+      end
     end
 
     // Mode and starvation outputs
@@ -300,7 +330,7 @@ module lmf_sched_tb #(
     seen_starve_urgent = starve_urgent;
     model.advance(cycle, in, seen_pick);
     previous_pick = seen_pick;
-    previous_last_to_bank = pick_last_to_bank;
+    previous_last_to_bank = actual.valid && entry_last[actual.entry];
     if (traffic_on && seen_pick.valid) begin
       tier_picks[seen_pick.tier]++;
       if (seen_pick.forwarded) forward_picks++;
@@ -322,24 +352,22 @@ module lmf_sched_tb #(
   task automatic churn_entry_state();
     for (int e = 0; e < Entries; e++) begin
       if (chance(flip_rate)) blocked[e] <= chance(25);
-      if (chance(flip_rate)) pinned[e] <= chance(8);
+      if (chance(flip_rate)) random_pins[e] = chance(8);
       if (chance(flip_rate)) merge_pending[e] <= chance(8);
       if (chance(flip_rate)) data_complete[e] <= chance(75);
       if (chance(flip_rate)) entry_bank_ready[e] <= chance(65);
       if (chance(flip_rate)) entry_row_hit[e] <= chance(40);
       if (chance(flip_rate)) qos_urgent[e] <= chance(3);
-      complete_now[e] <= chance(5);
     end
     if (chance(flip_rate)) raw_blocked_reads <= (EntryWidth + 1)'($urandom_range(12));
   endtask
 
   // Make every entry pickable so that the pool empties
   task automatic open_everything();
-    blocked           <= '0;
-    pinned            <= '0;
+    blocked <= '0;
+    random_pins = '0;
     merge_pending     <= '0;
     data_complete     <= '1;
-    complete_now      <= '0;
     entry_bank_ready  <= '1;
     qos_urgent        <= '0;
     raw_blocked_reads <= '0;
@@ -361,6 +389,8 @@ module lmf_sched_tb #(
     alloc <= next;
     in_use[e]            = 1;
     entry_is_write[e]    = write;
+    entry_forwarded[e]   = forwarded;
+    entry_target[e]      = target;
     entry_bank[e]        = bank;
     entry_alloc_cycle[e] = cycle + 1;
   endtask
@@ -387,7 +417,6 @@ module lmf_sched_tb #(
       end else begin
         allocate(e, directed_write, 0, 0, ClassBe, directed_bank);
         blocked[e]          <= directed_blocked;
-        pinned[e]           <= 1'b0;
         merge_pending[e]    <= 1'b0;
         data_complete[e]    <= 1'b1;
         entry_bank_ready[e] <= directed_ready;
@@ -430,9 +459,19 @@ module lmf_sched_tb #(
       fwd_credit_return <= 1'b1;
     end
 
-    wbuf_rd_data      <= {16{$urandom}};
-    wbuf_rd_mask      <= {$urandom, $urandom};
-    pick_last_to_bank <= chance(30);
+    // Pin the write of every forwarded read in the pool, as the hazard unit does
+    begin
+      logic [PoolEntries-1:0] pins;
+      pins = random_pins;
+      for (int e = 0; e < Entries; e++) begin
+        if (in_use[e] && entry_forwarded[e]) pins[entry_target[e]] = 1'b1;
+      end
+      pinned <= pins;
+    end
+
+    wbuf_rd_data <= {16{$urandom}};
+    wbuf_rd_mask <= {$urandom, $urandom};
+    for (int e = 0; e < Entries; e++) entry_last[e] <= chance(30);
   endtask
 
   // One clock: check at the falling edge, drive at the rising edge
@@ -459,7 +498,10 @@ module lmf_sched_tb #(
     repeat (2) @(posedge clk);
     #1 rst_n = 1'b1;
     model.reset();
-    for (int e = 0; e < Entries; e++) in_use[e] = 0;
+    for (int e = 0; e < Entries; e++) begin
+      in_use[e] = 0;
+      entry_pick_cycle[e] = -10;
+    end
     credit_due.delete();
     fwd_due.delete();
     previous_pick.valid = 0;
@@ -523,6 +565,7 @@ module lmf_sched_tb #(
     sched_regs_t regs;
     int          picks_before;
     int          measured = 2000;
+    int          freed_banks     [$];
     real         rate;
     regs = sched_regs_default();
     set_regs(regs);
@@ -544,12 +587,13 @@ module lmf_sched_tb #(
     end
     entry_bank_ready <= '1;
 
-    // Refill each freed entry with its own bank
+    // Refill each freed entry with its own bank, as soon as admission could
     for (int i = 0; i < 200 + measured; i++) begin
       if (i == 200) picks_before = total_picks;
-      if (previous_pick.valid) begin
+      if (previous_pick.valid) freed_banks.push_back(previous_pick.bank);
+      if (freed_banks.size() > 0 && free_entry() >= 0) begin
         directed_alloc = 1;
-        directed_bank = previous_pick.bank;
+        directed_bank = freed_banks.pop_front();
         directed_write = 0;
         directed_hit = chance(50);
         directed_ready = 1;
@@ -624,7 +668,8 @@ module lmf_sched_tb #(
         switched = 1;
         visible  = 0;
         foreach (write_entries[j]) begin
-          if (entry_alloc_cycle[write_entries[j]] < seen_cycle) visible++;
+          // A write counts from the cycle after its allocation, when its line's old state is gone
+          if (entry_alloc_cycle[write_entries[j]] < seen_cycle - 1) visible++;
         end
         if (visible != 8) fail($sformatf("write mode began with %0d writes pending", visible));
         else $display("sched_tb: write mode began with 8 writes pending");
@@ -641,7 +686,8 @@ module lmf_sched_tb #(
       if (seen_pick.valid && seen_pick.write && seen_pick.mode == ModeWrite) write_picks++;
       waited++;
     end
-    if (write_picks < 4 || write_picks > 5) begin
+    // The batch counts the registered pick, so up to two writes follow the fourth
+    if (write_picks < 4 || write_picks > 6) begin
       fail($sformatf("write mode ended after %0d write picks, minimum batch is 4", write_picks));
     end else begin
       $display("sched_tb: write mode ended after %0d write picks", write_picks);
@@ -838,6 +884,49 @@ module lmf_sched_tb #(
     drain_pool(500);
   endtask
 
+  // Two reads to one bank, opened together or one cycle apart, go bank_gap + 1 cycles apart
+  task automatic gap_phase();
+    sched_regs_t regs;
+    int          gaps     [4] = '{0, 1, 2, 4};
+    int          first;
+    int          second;
+    int          waited;
+    longint      distance;
+    regs = sched_regs_default();
+    be_latency_max = 4;
+    foreach (gaps[i]) begin
+      for (int stagger = 0; stagger < 2; stagger++) begin
+        regs.bank_gap = 4'(gaps[i]);
+        set_regs(regs);
+        open_everything();
+        add_entry(3, 0, 0, 0, 0, 0);
+        first = directed_entry;
+        add_entry(3, 0, 0, 0, 0, 0);
+        second = directed_entry;
+        repeat (3) step();
+        entry_bank_ready[first] <= 1'b1;
+        if (stagger == 1) step();
+        entry_bank_ready[second] <= 1'b1;
+        waited = 0;
+        while ((in_use[first] || in_use[second]) && waited < 40) begin
+          step();
+          waited++;
+        end
+        distance = entry_pick_cycle[second] - entry_pick_cycle[first];
+        if (in_use[first] || in_use[second]) begin
+          fail($sformatf("bank gap %0d: a read was never picked", gaps[i]));
+        end else if (distance != longint'(gaps[i] + 1)) begin
+          fail($sformatf(
+               "bank gap %0d: second read picked %0d cycles after the first", gaps[i], distance));
+        end else begin
+          $display("sched_tb: bank gap %0d, opened %0d cycles apart: picks %0d cycles apart",
+                   gaps[i], stagger, distance);
+        end
+      end
+    end
+    drain_pool(100);
+  endtask
+
   function automatic int count_busy_entries(int except);
     int count = 0;
     for (int e = 0; e < Entries; e++) if (in_use[e] && e != except) count++;
@@ -860,7 +949,7 @@ module lmf_sched_tb #(
     alloc = '0;
     wbuf_rd_data = '0;
     wbuf_rd_mask = '0;
-    pick_last_to_bank = 0;
+    entry_last = '0;
     raw_blocked_reads = '0;
     open_everything();
     entry_row_hit <= '0;
@@ -879,6 +968,7 @@ module lmf_sched_tb #(
     mode_phase();
     starvation_phase();
     wait_phase();
+    gap_phase();
 
     // Reset in mid-traffic, then run on
     $display("sched_tb: reset under traffic");

@@ -20,49 +20,57 @@ module lmf_wbuf_tb #(
   alloc_t                       alloc;
   logic                         rd_valid;
   entry_t                       rd_entry;
+  pick_t                        pick;
   line_data_t                   rd_data;
   line_mask_t                   rd_mask;
   logic       [PoolEntries-1:0] data_complete;
+  logic       [PoolEntries-1:0] data_complete_q;
   logic       [PoolEntries-1:0] complete_now;
   logic       [PoolEntries-1:0] all_bytes;
 
   lmf_wbuf #(
       .Cfg(Cfg)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .wr_valid     (wr_valid),
-      .wr           (wr),
-      .wr_ready     (wr_ready),
-      .alloc        (alloc),
-      .rd_valid     (rd_valid),
-      .rd_entry     (rd_entry),
-      .rd_data      (rd_data),
-      .rd_mask      (rd_mask),
-      .data_complete(data_complete),
-      .complete_now (complete_now),
-      .all_bytes    (all_bytes)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_valid       (wr_valid),
+      .wr             (wr),
+      .wr_ready       (wr_ready),
+      .alloc          (alloc),
+      .rd_valid       (rd_valid),
+      .rd_entry       (rd_entry),
+      .pick           (pick),
+      .rd_data        (rd_data),
+      .rd_mask        (rd_mask),
+      .data_complete  (data_complete),
+      .data_complete_q(data_complete_q),
+      .complete_now   (complete_now),
+      .all_bytes      (all_bytes)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // Reference state
-  logic        [           7:0] model_data      [PoolEntries] [StrbWidth];
-  line_mask_t                   model_enable    [PoolEntries];
-  logic                         model_complete  [PoolEntries];
-  logic                         model_allocated [PoolEntries];
-  int unsigned                  skips           [NumAxiPorts];
+  logic        [           7:0] model_data       [PoolEntries] [StrbWidth];
+  line_mask_t                   model_enable     [PoolEntries];
+  logic                         model_complete   [PoolEntries];
+  logic                         model_allocated  [PoolEntries];
+  int unsigned                  skips            [NumAxiPorts];
 
   // Read expected in the next cycle
   logic                         expect_read;
+  entry_t                       expect_entry;
   line_mask_t                   expect_mask;
-  logic        [           7:0] expect_data     [  StrbWidth];
+  logic        [           7:0] expect_data      [  StrbWidth];
 
   logic        [NumSources-1:0] accepted;
   int unsigned                  errors;
   int unsigned                  beats_written;
   int unsigned                  bypass_hits;
+  int unsigned                  collisions;
+  logic                         read_forwarded;
+  entry_t                       read_other_entry;
   int unsigned                  reads_checked;
   int unsigned                  lines_completed;
 
@@ -124,6 +132,9 @@ module lmf_wbuf_tb #(
       if (data_complete[entry] !== (model_complete[entry] && !hidden)) begin
         fail($sformatf("data_complete[%0d] is %b", entry, data_complete[entry]));
       end
+      if (data_complete_q[entry] !== model_complete[entry]) begin
+        fail($sformatf("data_complete_q[%0d] is %b", entry, data_complete_q[entry]));
+      end
       if (all_bytes[entry] !== ((&model_enable[entry]) && !hidden)) begin
         fail($sformatf("all_bytes[%0d] is %b", entry, all_bytes[entry]));
       end
@@ -171,6 +182,8 @@ module lmf_wbuf_tb #(
 
     rd_valid = $urandom_range(99) < 70;
     rd_entry = random_allocated_entry();
+    read_forwarded = $urandom_range(99) < 30;
+    read_other_entry = entry_t'($urandom_range(PoolEntries - 1));
     if ($urandom_range(99) < 60) begin
       int unsigned writer;
       writer = $urandom_range(NumSources - 1);
@@ -244,17 +257,105 @@ module lmf_wbuf_tb #(
         model_complete[wr[granted].entry] = 1'b1;
         lines_completed++;
       end
-      if (rd_valid && rd_entry == wr[granted].entry && wr[granted].strb != '0) begin
-        bypass_hits++;
+      if (rd_valid && rd_entry == wr[granted].entry) begin
+        collisions++;
+        if (wr[granted].strb != '0) bypass_hits++;
       end
     end
 
     expect_read = rd_valid;
     if (rd_valid) begin
-      expect_mask = model_enable[rd_entry];
+      expect_entry = rd_entry;
+      expect_mask  = model_enable[rd_entry];
       for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
         expect_data[byte_index] = model_data[rd_entry][byte_index];
       end
+    end
+  endtask
+
+  // Name last cycle's read in the registered pick, as a write or a forwarded read
+  task automatic register_pick();
+    pick = '0;
+    if (expect_read) begin
+      pick.valid = 1'b1;
+      if (read_forwarded) begin
+        pick.forwarded    = 1'b1;
+        pick.entry        = read_other_entry;
+        pick.source_entry = expect_entry;
+      end else begin
+        pick.write = 1'b1;
+        pick.entry = expect_entry;
+      end
+    end
+  endtask
+
+  // Write a line at the edge at which it is read, and check that the new bytes win
+  task automatic directed_collision(entry_t entry, line_mask_t strobe);
+    line_data_t  old_data;
+    line_data_t  new_data;
+    int unsigned collisions_before;
+
+    old_data = random_line();
+    new_data = random_line();
+    collisions_before = u_dut.collisions;
+
+    // Give the line known contents
+    alloc = '0;
+    alloc.valid = 1'b1;
+    alloc.entry = entry;
+    alloc.req.write = 1'b1;
+    wr_valid = '0;
+    wr_valid[0] = 1'b1;
+    wr[0].entry = entry;
+    wr[0].data = old_data;
+    wr[0].strb = '1;
+    wr[0].last = 1'b1;
+    rd_valid = 1'b0;
+    #1;
+    check_and_apply();
+    @(negedge clk);
+    register_pick();
+
+    // Read it while the new beat is written
+    alloc = '0;
+    wr[0].data = new_data;
+    wr[0].strb = strobe;
+    wr[0].last = 1'b0;
+    rd_valid = 1'b1;
+    rd_entry = entry;
+    read_forwarded = 1'b0;
+    #1;
+    check_and_apply();
+    @(negedge clk);
+    register_pick();
+    wr_valid = '0;
+    rd_valid = 1'b0;
+    #1;
+    check_state();
+    for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
+      logic [7:0] want;
+      want = strobe[byte_index] ? new_data[byte_index*8+:8] : old_data[byte_index*8+:8];
+      if (rd_data[byte_index*8+:8] !== want) begin
+        fail($sformatf(
+             "directed collision on line %0d: byte %0d is %h, expected %h",
+             entry,
+             byte_index,
+             rd_data[byte_index*8+:8],
+             want
+             ));
+      end
+    end
+    check_and_apply();
+    @(negedge clk);
+    register_pick();
+
+    // The collision is counted at the edge after the read data appears
+    if (u_dut.collisions != collisions_before + 1) begin
+      fail($sformatf(
+           "directed collision on line %0d counted %0d times",
+           entry,
+           u_dut.collisions - collisions_before
+           ));
     end
   endtask
 
@@ -262,6 +363,7 @@ module lmf_wbuf_tb #(
     errors          = 0;
     beats_written   = 0;
     bypass_hits     = 0;
+    collisions      = 0;
     reads_checked   = 0;
     lines_completed = 0;
     wr_valid        = '0;
@@ -269,6 +371,8 @@ module lmf_wbuf_tb #(
     alloc           = '0;
     rd_valid        = 1'b0;
     rd_entry        = '0;
+    read_forwarded  = 1'b0;
+    pick            = '0;
     clear_model();
 
     rst_n = 1'b0;
@@ -295,7 +399,9 @@ module lmf_wbuf_tb #(
         alloc    = '0;
         rd_valid = 1'b0;
         clear_model();
+        collisions = 0;
         @(negedge clk);
+        pick  = '0;
         rst_n = 1'b1;
         for (int entry = 0; entry < PoolEntries; entry++) begin
           alloc           = '0;
@@ -314,7 +420,11 @@ module lmf_wbuf_tb #(
       #1;
       check_and_apply();
       @(negedge clk);
+      register_pick();
       wr_valid = wr_valid & ~accepted;
+
+      // Let the read outputs settle on the new pick
+      #1;
 
       if (cycle % 5000 == 4999) begin
         $display("lmf_wbuf_tb: cycle %0d, %0d beats, %0d reads checked, %0d bypass hits",
@@ -323,11 +433,24 @@ module lmf_wbuf_tb #(
     end
     check_state();
 
+    // Directed collisions with a partial, a full and an empty strobe
+    $display("lmf_wbuf_tb: directed reads of lines written at the same edge");
+    wr_valid = '0;
+    directed_collision(entry_t'(5), line_mask_t'(64'h00FF_00FF_0F0F_3C3C));
+    directed_collision(entry_t'(17), '1);
+    directed_collision(entry_t'(63), line_mask_t'(64'h8000_0000_0000_0001));
+    directed_collision(entry_t'(40), '0);
+
+    if (u_dut.collisions != collisions) begin
+      fail($sformatf(
+           "write buffer counted %0d collisions, the bench saw %0d", u_dut.collisions, collisions));
+    end
     if (bypass_hits < MinBypassHits) begin
       fail($sformatf("only %0d same-cycle read and write hits", bypass_hits));
     end
     $display("lmf_wbuf_tb: %0d beats, %0d lines completed, %0d reads, %0d bypass hits",
              beats_written, lines_completed, reads_checked, bypass_hits);
+    $display("lmf_wbuf_tb: %0d collisions counted by the write buffer", u_dut.collisions);
     if (errors == 0) begin
       $display("lmf_wbuf_tb: PASS");
     end else begin
