@@ -233,7 +233,8 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
                      entry, req->bank, (unsigned long long)(newest->cycle + (uint64_t)newest->busy),
                      (unsigned long long)newest->cycle);
     }
-    if (subch->refresh_high[rank] && subch->refresh_rise[rank] + 6 <= (uint64_t)cycle)
+    // Commands already in the pick pipeline reach the back end in the first four refresh cycles
+    if (subch->refresh_high[rank] && subch->refresh_rise[rank] + 4 <= (uint64_t)cycle)
       errors += lmf_fail(cycle, where,
                          "entry %d picked while rank %d has been in refresh since cycle %llu",
                          entry, rank, (unsigned long long)subch->refresh_rise[rank]);
