@@ -136,9 +136,10 @@ Pick
          the cycle that ``pick`` is valid treats the entry as gone.
      * - Bank tracking
        - Clears the entry, lowers the bank's counts and, for a pick that is
-         not forwarded, raises the bank's ready counter to ``bank_gap`` - 1,
-         so that the bank reads ready in the same cycle as if it had been
-         raised to ``bank_gap`` at the select edge.
+         not forwarded, raises the bank's ready counter to ``bank_gap`` - 1.
+         The bank then reads not ready from P+2 through P + ``bank_gap``.
+         Qualify can still see it ready in P+1, and the scheduler's gap
+         counter keeps such an entry from being picked early.
      * - Scheduler
        - Counts a write or read pick in the mode unit (batch count and the
          served term of the wait timer) and counts the bypasses of the older

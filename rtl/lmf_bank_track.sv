@@ -74,7 +74,7 @@ module lmf_bank_track
   assign alloc_bank = bank_of(alloc.req.dram);
   assign alloc_take = alloc.valid && !alloc.merged;
   assign alloc_axi  = alloc.req.source != SourceCoh;
-  assign pick_bank  = entry_bank[pick.entry];
+  assign pick_bank  = pick.bank;
   assign pick_axi   = entry_axi[pick.entry];
 
   // Forwarded reads are served from the write buffer and leave the bank alone.
@@ -192,15 +192,24 @@ module lmf_bank_track
   // The entry in alloc is counted here already, so that the admission in the cycle after it
   // sees every earlier admission and the cap is never exceeded. The cap still counts the entry
   // that pick names, one cycle longer than needed, to keep a subtraction off the admission path.
+  // Both flags compare the registered counts first and add the changes of this cycle last, to
+  // keep the adders off the admission and select paths.
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      logic [CountWidth-1:0] axi_count_now;
-      logic [CountWidth-1:0] count_now;
-      axi_count_now = bank_axi_count[bank] + CountWidth'(alloc_to_bank[bank] && alloc_axi);
-      count_now = bank_count[bank] + CountWidth'(alloc_to_bank[bank]) -
-          CountWidth'(pick_from_bank[bank]);
-      bank_axi_full[bank] = axi_count_now >= CountWidth'(bank_queue_max);
-      bank_single[bank] = count_now == CountWidth'(1);
+      logic adding;
+      logic taking;
+      bank_axi_full[bank] = (bank_axi_count[bank] >= CountWidth'(bank_queue_max)) ||
+          (alloc_to_bank[bank] && alloc_axi &&
+           (bank_axi_count[bank] + CountWidth'(1) >= CountWidth'(bank_queue_max)));
+      adding = alloc_to_bank[bank];
+      taking = pick_from_bank[bank];
+      if (adding == taking) begin
+        bank_single[bank] = bank_count[bank] == CountWidth'(1);
+      end else if (adding) begin
+        bank_single[bank] = bank_count[bank] == '0;
+      end else begin
+        bank_single[bank] = bank_count[bank] == CountWidth'(2);
+      end
     end
   end
 
@@ -247,7 +256,8 @@ module lmf_bank_track
   else $error("pick of entry %0d names bank %0d with no AXI entries", pick.entry, pick_bank);
 
   a_pick_bank_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_mark |-> (pick.bank == pick_bank))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick.valid |-> (pick.bank == entry_bank[pick.entry]))
   else $error("pick of entry %0d names another bank than the entry holds", pick.entry);
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_assert
