@@ -137,9 +137,9 @@ Pick
      * - Bank tracking
        - Clears the entry, lowers the bank's counts and, for a pick that is
          not forwarded, raises the bank's ready counter to ``bank_gap`` - 1.
-         The bank then reads not ready from P+2 through P + ``bank_gap``.
-         Qualify can still see it ready in P+1, and the scheduler's gap
-         counter keeps such an entry from being picked early.
+         In the cycle in which ``pick`` names the bank, bank tracking already
+         reports it busy, so the bank reads busy from P+1 through P +
+         ``bank_gap``, as if the counter had been raised at the select edge.
      * - Scheduler
        - Counts a write or read pick in the mode unit (batch count and the
          served term of the wait timer) and counts the bypasses of the older

@@ -69,9 +69,8 @@ sees. The rules are those of the next sections.
        masks the bank that ``pick`` names, and the tier stage leaves the bank
        out while the gap counter runs
      - The bank can be picked again in cycle P + ``bank_gap`` + 1 at the
-       earliest. Bank tracking raises its ready counter at the edge ending
-       P+1 and reports the bank ready to qualify again in cycle P +
-       ``bank_gap`` + 1
+       earliest. Bank tracking reports the bank busy from P+1 and ready to
+       qualify again in cycle P + ``bank_gap`` + 1
    * - Bank counts of T's bank
      - Count T. The last-to-bank hint of T's command is set when the count,
        with the entry in ``alloc`` added and the entry named by ``pick``

@@ -98,7 +98,9 @@ module lmf_bank_track
   end
 
   // Advance the ready counters. The pick raises its bank's counter one edge after the select,
-  // so it loads one less than bank_gap.
+  // so it loads one less than bank_gap, and the bank that pick names is held busy in the cycle
+  // between. The bank then reads busy in the same cycles as if it had been raised at the select
+  // edge, which keeps waiting entries of the bank from counting that cycle as eligible.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_count <= '0;
@@ -121,7 +123,8 @@ module lmf_bank_track
 
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      bank_ready[bank] = (ready_count[bank] == '0) && !refresh_busy_q[bank>>BankInRankWidth];
+      bank_ready[bank] = (ready_count[bank] == '0) && !refresh_busy_q[bank>>BankInRankWidth] &&
+          !(pick_mark && (pick_bank == bank_t'(bank)) && (bank_gap != '0));
     end
   end
 
