@@ -18,15 +18,74 @@ read after read). Each entry holds a pointer to its predecessor, and the newest
 entry of the line carries the tail bit. A new entry takes the line's tail as
 its predecessor and becomes the tail.
 
-An entry is blocked while its predecessor is in the pool. At the edge where the
-predecessor is picked, the predecessor leaves the CAM and the successor is
-released, so the successor can qualify in the next cycle. The back end performs
-the commands of one line in the order it receives them, and the chain makes
-that order the admission order.
+An entry is blocked while its predecessor is in the CAM. The hazard unit acts
+on the registered pick (``pick``), one cycle after the select stage picked the
+predecessor, and releases the successor at the edge that ends that cycle. The
+successor can qualify two cycles after the predecessor's select cycle and be
+picked at the earliest four cycles after it. The back end performs the
+commands of one line in the order it receives them, and the chain makes that
+order the admission order.
 
-A lookup in the cycle of a pick treats the picked entry as gone. It is then
-neither a predecessor, a merge target nor a forwarding source. A request
-admitted in that cycle behind a picked tail has no predecessor.
+Pick timing on one line
+-----------------------
+
+Cycle P is the cycle in which the select stage picks entry T (``pick_now``).
+``pick`` names T in cycle P+1. The table gives what a request that meets T
+sees. The rules are those of the next sections.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle P (T selected)
+     - Cycle P+1 (``pick`` names T)
+     - Cycle P+2 and later
+   * - Lookup of T's line, T the tail
+     - T is still in the CAM and is the predecessor of the new entry. T is a
+       select candidate, so no merge into T and no forward from T
+     - T is gone. The new entry has no predecessor unless another entry of
+       the line was admitted behind T
+     - T is gone
+   * - Successor of T (line or order token)
+     - Blocked
+     - Blocked. Released at the edge ending this cycle
+     - Qualifies in P+2, tiered in P+3, picked in P+4 at the earliest
+   * - Write W pinned by forwarded read T
+     - Pinned. T's source line is read at the edge ending this cycle
+     - Pinned, so the select stage masks W, and no merge into W. The pin
+       drops at the edge ending this cycle
+     - W qualifies in P+2 and is picked in P+4 at the earliest
+   * - Entry T's pool slot
+     - The scheduler's valid bit drops at the edge ending this cycle
+     - Not yet free to admission. The free list, the class count and the bank
+       counts take T out at the edge ending this cycle
+     - T can be allocated by a lookup in P+2. The new occupant's hazard
+       state is written at the edge ending P+2, and its scheduler valid bit,
+       age row, bank counts and write-buffer clear at the edge ending P+3
+   * - Bank of T (not forwarded)
+     - Credit taken. The scheduler loads the bank's gap counter with
+       ``bank_gap`` at the edge ending this cycle
+     - No pick to the bank (``bank_gap`` of one or more). The select stage
+       masks the bank that ``pick`` names, and the tier stage leaves the bank
+       out while the gap counter runs
+     - The bank can be picked again in cycle P + ``bank_gap`` + 1 at the
+       earliest. Bank tracking reports the bank busy from P+1 and ready to
+       qualify again in cycle P + ``bank_gap`` + 1
+   * - Bank counts of T's bank
+     - Count T. The last-to-bank hint of T's command is set when the count,
+       with the entry in ``alloc`` added and the entry named by ``pick``
+       taken out, is one
+     - Count T, so an AXI request to a full bank is still refused. T leaves
+       the counts at the edge ending this cycle
+     - T is not counted
+   * - Wait and starvation counters of T
+     - Count as usual
+     - Cleared (T is neither valid nor allocated)
+     - Cleared until T's next allocation cycle
+
+A write in the pool that is a select candidate in the lookup cycle is treated
+like a tail picked in cycle P: the new request chains behind it. This costs a
+merge or a forward, never the order.
 
 Merging
 -------
@@ -37,31 +96,68 @@ hold in the admission cycle:
 * the tail is a write whose data is complete (``data_complete``),
 * the tail is not pinned by a forwarded read,
 * the tail is not waiting for the data of an earlier merge (``merge_pending``),
-* the tail is not starvation-urgent, and
+* the tail is not starvation-urgent,
+* the tail is not a select candidate (``select_candidate``), and
 * neither the new write nor the tail is non-modifiable (AxCACHE[1] = 0).
 
+The select stage reads only registered state, so it cannot see a merge in the
+cycle of the lookup. A merge into a write that the select stage picks in that
+cycle would land in a line that has already been read for dispatch. The
+hazard unit therefore refuses any target that is a candidate of the select
+stage in the lookup cycle. A tail that was picked in the cycle before is
+already gone from the lookup's view, and a write that is not a candidate
+cannot be picked in the lookup cycle.
+
 A merged write takes no entry. ``merge_pending`` of the target is set at the
-merge's allocation edge and cleared at the edge where the merged write's last
+merge's lookup edge and cleared at the edge where the merged write's last
 beat is written into the target's line (``complete_now`` of the target). While
-it is set the target is neither merged into again nor used for forwarding, and
-it is picked at the earliest in the cycle in which that last beat is written,
-because the write buffer's bypass then returns the beat to the dispatch read.
-The select stage must mask its candidates with the live ``merge_pending``,
+it is set the target is neither merged into again nor used for forwarding. The
+target is picked at the earliest in the cycle after that last beat is written,
+so no beat is ever written into a line at the edge at which it is read. The
+select stage must mask its candidates with the registered ``merge_pending``,
 because a merge can land after the target has qualified.
+
+The merged data, AXI or coherent, is written at the edge after the lookup at
+the earliest, because its beats are steered from ``alloc``. No last beat for
+the target can be written at the lookup edge itself, because the target's
+data is complete and no earlier merge is pending. Should a set and a clear of
+``merge_pending`` still fall on one edge, the set wins.
+
+The merge and forward checks read the tail's ``data_complete`` and its
+full-byte flag with the clear of the registered ``alloc`` applied. A write
+allocated into a reused entry in the cycle before the lookup therefore reads
+as empty, although the write buffer clears the old occupant's byte enables and
+``data_complete`` only at the edge that ends the lookup cycle. Without the
+clear, a read looked up right behind the new write would be forwarded the old
+occupant's bytes, and a merge into it would be released by the new write's
+own last beat.
 
 Forwarding
 ----------
 
 In builds with forwarding, a read is served from the write buffer when its
 line's tail is a write with complete data, all 64 byte enables set, no
-pending merge and no starvation urgency, and the read is modifiable. The read
-takes a pool entry and a ROB line, is marked forwarded, and does not join the
-chain. It pins the write until the read is picked. Several forwarded reads can
-pin one write, and the pin count falls only at the pick of one of them.
+pending merge, no starvation urgency and no select candidacy, and the read is
+modifiable. The read takes a pool entry and a ROB line, is marked forwarded,
+and does not join the chain. It pins the write until the read's registered
+pick. Several forwarded reads can pin one write, and the pin count falls only
+at the registered pick of one of them.
 
-A pin still counts during the cycle in which its read is picked. The read takes
-the write-buffer line at that edge, and a coherent write that merged in the
-same cycle would write its data at the same edge.
+A forward from a write that the select stage picks in the lookup cycle would
+pin an entry that is already dispatched and about to be freed, and the read
+would later return the line of the entry's next occupant. The candidate rule
+above prevents it.
+
+A pin counts until the edge that ends the cycle of its read's registered
+pick. The read takes the write-buffer line at its select edge, one cycle
+earlier, and no merge can land in the pinned line before then.
+
+The pin is set at the lookup edge, and a write that is not a candidate in the
+lookup cycle can be one in the next cycle, on a qualification made before the
+pin. The select stage therefore masks its candidates with the registered
+``pinned``, as it masks ``merge_pending``. Without the mask the write would be
+dispatched and its entry freed while the read still pins it, and the read
+would return the line of the entry's next occupant.
 
 Forwarded reads need no bank, are allowed in either mode, sit in the row-hit
 tier and are never blocked by starvation. Their forward-buffer slot is a credit
@@ -100,13 +196,14 @@ Registered outputs
      - Timing
    * - ``blocked[e]``
      - Entry ``e`` waits for its line predecessor or its order predecessor
-     - Falls the cycle after the predecessor's pick edge
+     - Falls two cycles after the predecessor's select cycle
    * - ``pinned[e]``
      - At least one forwarded read holds write ``e``
-     - Falls the cycle after the last pinning read's pick edge
+     - Falls two cycles after the last pinning read's select cycle
    * - ``merge_pending[e]``
      - Write ``e`` waits for the data of a merged write
-     - Set from the cycle after the merge, cleared after the merged last beat
+     - Set from the cycle after the merge, clear from the cycle after the
+       merged last beat is written
    * - ``raw_blocked_reads``
      - Reads whose line predecessor is a write
      - Counts the entries of the previous cycle
@@ -133,9 +230,11 @@ could close into a deadlock. They stay live because of these rules:
 Cases found by the models and the testbench
 -------------------------------------------
 
-Each case below breaks when its rule is removed: the model run with that rule
-switched off ends in the failure shown. Run each as a directed test with a
-per-request watchdog and the reference model checking the data.
+Each case below breaks when its rule is removed. Where the hazard model
+covers the rule, the model run with that rule switched off ends in the failure
+shown. The other failures were found by review. Run each as a directed test
+with a per-request watchdog and the reference model checking the data. The
+test name, where one is given, is the name in the suite.
 
 .. list-table::
    :header-rows: 1
@@ -146,11 +245,107 @@ per-request watchdog and the reference model checking the data.
      - Expected outcome
    * - Select masks ``merge_pending``
      - Complete write W to line L qualifies. A second write to L merges into W
-       in the next cycle and its W beat is held for 5 to 20 cycles
+       in the next cycle, before W is a select candidate, and its W beat is
+       held for 5 to 20 cycles
      - W is dispatched before the merged beat lands, and the merged write is
        lost
      - W waits for the merged beat, and a later read of L returns the bytes of
        both writes
+   * - Select masks ``data_complete``
+     - Write W to line L whose W beat is held back. Repeat with the beat
+       written 2, 3 and 4 cycles after W's admission, so that the last beat
+       lands before, in and after W's first select cycle
+     - W is dispatched without its data (qualify no longer waits for it)
+     - W is picked at the earliest in the cycle after its beat is written,
+       and a later read of L returns W's data
+   * - No forward from a select candidate
+     - Full-line write W to line L with its data, into an idle block. A read
+       of L is admitted in W's select cycle (AR three cycles after W's AW
+       and W beat, on another port)
+     - The read pins W, which is dispatched and freed in the same cycle. The
+       read later returns the line of the entry's next occupant
+     - The read chains behind W and returns W's data from DRAM. Repeat with
+       the read admitted one cycle earlier (AR two cycles after W, lookup in
+       cycle 4): W's data is complete, so the read is forwarded from W, and W
+       is picked after the read. Repeat with the read admitted two cycles
+       earlier (lookup in cycle 3, before W's beat is written): the read
+       chains behind W and returns W's data from DRAM. Repeat with the read
+       admitted one cycle later: W is gone and the read has no predecessor
+   * - No merge into a select candidate (build without forwarding)
+     - Complete write W to line L, into an idle block. A partial write to L
+       is admitted in W's select cycle
+     - The partial write merges into W after W's line was read for dispatch,
+       and its bytes are lost after an OKAY B
+     - The partial write takes its own entry behind W and is dispatched four
+       cycles after W at the earliest. A later read of L returns the bytes of
+       both writes
+   * - Select masks ``pinned`` (``fwd_pin_race``)
+     - Coherent reads to other lines keep a forwarded read waiting in the
+       row-hit tier. Full-line write W to line L with its data at edge 0 on
+       one port. AR of L on another port at edge 2, so that the read is
+       looked up in cycle 4 and forwarded from W, and W is a select
+       candidate in cycle 5. Then a write to another line that takes W's
+       entry as soon as it is free
+     - W is picked in cycle 5 while the read pins it, and its entry is
+       reused. The read returns the other line's data
+     - W is picked after the forwarded read, and the read returns W's data.
+       The scheduler's assertion on picks of pinned writes holds
+   * - Merge and forward checks see the clear of a new allocation
+       (``wr_reuse_forward``)
+     - In an otherwise idle subchannel, a full-line write T to line L1 is
+       picked, so that its entry (entry 0) is free again. A write N to line L2
+       is looked up into that entry with its W beat held back 10 cycles. In
+       the cycle after N's lookup, a read of L2 is looked up. Repeat with a
+       partial write to L2 in place of the read
+     - The read is forwarded from N with T's bytes. The partial write merges
+       into N, N's own last beat clears ``merge_pending``, and N is
+       dispatched before the merged beat lands, so its bytes are lost after
+       an OKAY B
+     - The read chains behind N and returns N's data from DRAM. The partial
+       write takes its own entry behind N, and a later read of L2 returns the
+       bytes of both writes
+   * - Bank cap counts the entry in ``alloc`` (``bank_cap_race``)
+     - ``bank_queue_max`` set to 2. The back end holds one bank busy with
+       long busy events. Two ports send reads to that bank of one subchannel
+       in consecutive cycles, six reads in all
+     - A read is admitted in the cycle after the second one, and the bank
+       holds three AXI entries
+     - The bank never holds more than two AXI entries (bank-tracking
+       assertion and the reference model's check at every admission). The
+       other reads wait in their queues, are admitted as the bank drains, and
+       return the right data
+   * - Merged data written after the lookup edge, and the set of
+       ``merge_pending`` winning (``coh_merge_edge``)
+     - A partial AXI write W to line L is complete but not yet a select
+       candidate (its bank busy). A coherent WritePartial to L merges into W,
+       then a read of L follows
+     - If the coherent data were written at the lookup edge and the clear
+       won, W could be dispatched without it. If the set won over a clear
+       of the same edge, W would never be picked
+     - The coherent data is written at the edge after the lookup and clears
+       ``merge_pending``. W is dispatched with the bytes of both writes, the
+       read returns them, and nothing waits past its watchdog
+   * - Registered ``be_refresh_busy`` (``refresh``)
+     - ``be_refresh_busy`` rises and falls while reads to the rank are in
+       every stage of the pick pipeline
+     - A command reaches the rank later in its refresh than the interface
+       allows
+     - No command to the rank is sampled from the fifth cycle in which
+       ``be_refresh_busy`` is high until the fourth cycle after it falls.
+       The testbench fails a command to a rank whose ``be_refresh_busy`` has
+       been high for four cycles or more
+   * - Bank gap loaded at the select edge (scheduler unit bench)
+     - Two reads to one bank on different rows, tiered in consecutive
+       cycles, with ``bank_gap`` of 0, 1, 2 and 4
+     - The second read is picked in the cycle after the first
+     - The second read is picked ``bank_gap`` + 1 cycles after the first at
+       the earliest, or in the next cycle with a ``bank_gap`` of 0
+   * - Write-buffer read bypass (write-buffer unit bench)
+     - A beat is written into a line at the edge at which the same line is
+       read, with partial and full strobes
+     - The written bytes read back as unknown from the RAM
+     - The read returns the new bytes where the strobe is set and the old
+       ones elsewhere, and the collision is counted
    * - Forward credit taken at select
      - A full-line write W is complete. Two reads of its line follow in
        consecutive cycles while read returns keep the ROB bank's write port
