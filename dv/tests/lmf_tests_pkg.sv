@@ -49,6 +49,15 @@ package lmf_tests_pkg;
   `include "bw_share.svh"
   `include "dt_sweep.svh"
   `include "row_hits.svh"
+  `include "pick_race_base.svh"
+  `include "select_candidate_base.svh"
+  `include "fwd_pin_race.svh"
+  `include "wr_reuse_forward.svh"
+  `include "bank_cap_race.svh"
+  `include "coh_merge_edge.svh"
+  `include "select_data_complete.svh"
+  `include "fwd_select_candidate.svh"
+  `include "merge_select_candidate.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -242,6 +251,34 @@ package lmf_tests_pkg;
       end
       "row_hits": begin
         row_hits_test test = new();
+        return test;
+      end
+      "fwd_pin_race": begin
+        fwd_pin_race_test test = new();
+        return test;
+      end
+      "wr_reuse_forward": begin
+        wr_reuse_forward_test test = new();
+        return test;
+      end
+      "bank_cap_race": begin
+        bank_cap_race_test test = new();
+        return test;
+      end
+      "coh_merge_edge": begin
+        coh_merge_edge_test test = new();
+        return test;
+      end
+      "select_data_complete": begin
+        select_data_complete_test test = new();
+        return test;
+      end
+      "fwd_select_candidate": begin
+        fwd_select_candidate_test test = new();
+        return test;
+      end
+      "merge_select_candidate": begin
+        merge_select_candidate_test test = new();
         return test;
       end
       default: return null;
