@@ -125,7 +125,7 @@ Known outputs                   A control output is X or Z at any edge after
 Credits                         A command arrives without a credit, before the
                                 back end was seen idle, or during reset
 Refresh                         A command goes to a rank whose refresh level
-                                has been high for 5 cycles or more
+                                has been high for 4 cycles or more
 Read tags                       A read tag names the other subchannel, or is
                                 reused before its return
 Picks                           ``be_cmd_valid`` differs from a valid pick

@@ -21,7 +21,7 @@ typedef struct {
 } be_event_t;
 
 class be_model;
-  localparam int RefreshSlack = 5;
+  localparam int RefreshSlack = 4;
   int subch;
   virtual lmf_be_if vif;
   int credits_total;
