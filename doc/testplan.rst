@@ -296,6 +296,90 @@ The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row
 miss. ``wr_forward_burst`` uses a fixed read latency of 24 cycles with one busy
 cycle per command, and ``wr_reset`` a read latency of 20 to 120 cycles.
 
+Pick pipeline races
+~~~~~~~~~~~~~~~~~~~
+
+These tests place a second request on a line around the select cycle of the
+first and sweep its offset, so that it meets the first request in every stage
+of the pick pipeline. The outcome is compared with the pick timing and the
+cases table of the ordering description. Each test reads back the lines it
+wrote with a probe ID, and besides the model's checks it checks these rules
+from the admit and pick events:
+
+- A write that a forwarded read pins is picked 4 or more cycles after the
+  read.
+- A merge target is picked 2 or more cycles after the merge.
+- A read is forwarded from, or a write merged into, only a write whose last W
+  beat was taken 2 or more cycles before the lookup.
+
+Where a test expects an outcome for one admission distance (for example a
+forward when the read is admitted two cycles after the write), it applies the
+expectation only when the write took the idle path, with its beat on the AW
+cycle and its admission three cycles later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Stimulus
+     - Checks and measures
+   * - fwd_pin_race
+     - Twelve coherent reads to three other banks queued 2 to 11 cycles
+       ahead, or none. A full write with its beat on port 0, a read of the
+       line on port 1 0 to 6 cycles later, and a full write to another line
+       on port 2 as soon as the first write's pick event is seen, its beat 0
+       to 20 cycles late
+     - The pin rule, and the read returns the first write's data. Fails when
+       no read is forwarded two cycles after its write. The cases held past
+       their first select cycle and the reused entries are printed. Default
+       build only
+   * - wr_reuse_forward
+     - A full write is picked, then a full write N to another line takes the
+       free entry with its beat 0 to 20 cycles late. A read of N's line
+       (default build), or a partial write to it (both builds), follows 0 to
+       6 cycles after N's AW
+     - No forward or merge from N before its beat, the read returns N's data
+       and the read-back holds both writes. Fails when no follower is looked
+       up in the cycle after N with N in the reused entry
+   * - bank_cap_race
+     - ``bank_queue_max`` of 2, bank busy 60 cycles per command. Port 0
+       reads three lines of one bank and port 1 sends three reads (or three
+       full writes) to that bank 0 to 6 cycles later
+     - The AXI entries of each bank, counted from the admit events through
+       the pick events, never exceed 2, and the bank reaches 2. Reads return
+       the reset contents and writes read back
+   * - coh_merge_edge
+     - A read of another row busies the bank for 40 cycles. A partial AXI
+       write to the line, its beat 0 to 20 cycles late, then a coherent
+       WritePartial 0 to 8 cycles after its AW and a coherent or AXI read of
+       the line
+     - The merge rule, data of both writes in admission order, and every
+       request answered within 3,000 cycles. Fails when no coherent write
+       merges. Default build only
+   * - select_data_complete
+     - A full or partial write whose only beat is held 0 to 8 cycles, into
+       an idle block, three rounds
+     - The write is picked 2 or more cycles after its beat is taken, and it
+       reads back. The cycles from beat to pick are printed
+   * - fwd_select_candidate
+     - A full write with its beat on port 0 and a read of the line on port 1
+       0 to 6 cycles later, into an idle block, three rounds
+     - At a distance of 2 the read is forwarded, at 1, 3 and 4 it is not.
+       At 3 the read is picked after the write, and at 4 the write is picked
+       before the read's lookup. Default build only
+   * - merge_select_candidate
+     - A full write with its beat on port 0 and a partial write to the line
+       on port 1 0 to 6 cycles later, into an idle block, three rounds
+     - At a distance of 2 the partial write merges, at 1, 3 and 4 it does
+       not. At 3 it is picked 4 or more cycles after the first write. The
+       read-back holds both writes
+
+Some rows of the cases table need no test of their own. ``wr_same_line``
+covers the merge into a complete write whose merged beat is held back, and
+``refresh`` covers the registered ``be_refresh_busy``. The bank gap and the
+write-buffer bypass are checked in the unit benches.
+
 Registers and quiesce
 ---------------------
 
