@@ -64,8 +64,7 @@ class bank_cap_race_test extends pick_race_base;
     end
   endtask
 
-  // Two ports read one bank, the second port offset by some cycles. Port 1
-  // sends writes instead in the write variant.
+  // Send reads to one bank from two ports, or reads and writes
   task one_case(lmf_env env, int offset, bit writes);
     string what = $sformatf("%s offset %0d%s", name, offset, writes ? " writes" : "");
     int bank = $urandom_range(NumBanks - 1);

@@ -17,8 +17,8 @@ class fwd_pin_race_test extends pick_race_base;
 
   // Reuse the write's entry with a write to another line as soon as the
   // write's pick event is seen
-  task reuse_entry(lmf_env env, longint unsigned line, longint unsigned start,
-                   longint unsigned other, axi_burst reuse, int reuse_delay);
+  task reuse_entry(lmf_env env, longint unsigned line, longint unsigned start, axi_burst reuse,
+                   int reuse_delay);
     int index = -1;
     while (index < 0 && env.cycle() - start < 2000) begin
       @(posedge env.sys.clk);
@@ -68,7 +68,7 @@ class fwd_pin_race_test extends pick_race_base;
         env.wait_cycles(read_delay);
         send_probe(env, 1, line);
       end
-      reuse_entry(env, line, start, other, reuse, reuse_delay);
+      reuse_entry(env, line, start, reuse, reuse_delay);
     join
     settle_case(env, what);
     check_pins(start, what);

@@ -38,10 +38,8 @@ class fwd_select_candidate_test extends select_candidate_base;
     check_target_data(read_index, monitor.last_w_cycle[0], what);
 
     // Forward only from a complete write that is not yet a candidate
-    if (distance == 2) begin
-      taken_at_two++;
-      if (!read.forwarded)
-        error($sformatf("%s: read two cycles after the write not forwarded", what));
+    if (distance == 2 && !read.forwarded) begin
+      error($sformatf("%s: read two cycles after the write not forwarded", what));
     end
     if (distance inside {1, 3, 4} && read.forwarded) begin
       error($sformatf("%s: read %0d cycles after the write forwarded from it", what, distance));

@@ -47,10 +47,8 @@ class merge_select_candidate_test extends select_candidate_base;
     check_target_data(partial_index, monitor.last_w_cycle[0], what);
 
     // Merge only into a complete write that is not yet a candidate
-    if (distance == 2) begin
-      taken_at_two++;
-      if (!follower.merged)
-        error($sformatf("%s: write two cycles after the first not merged", what));
+    if (distance == 2 && !follower.merged) begin
+      error($sformatf("%s: write two cycles after the first not merged", what));
     end
     if (distance inside {1, 3, 4} && follower.merged) begin
       error($sformatf("%s: write %0d cycles after the first merged into it", what, distance));

@@ -4,7 +4,6 @@ virtual class select_candidate_base extends pick_race_base;
   int offsets = 7;
   int rounds = 3;
   int distance_counts[int];
-  int taken_at_two;
 
   // Send a full write with its beat on port 0 and the follower on port 1, and
   // return the admission distance, or a negative value when the write did
