@@ -415,7 +415,9 @@ non-modifiable order predecessor (if any) has been picked, its data and the data
 of every write merged into it have been written into the write buffer (writes), it is not pinned by a forwarded read, its bank is ready, and the mode
 allows it. A bank is ready when the back end's last event for it has counted
 down its busy cycles, its rank is not refresh-busy, and the subchannel has not
-picked the bank in the last ``bank_gap`` cycles.
+picked the bank in the last ``bank_gap`` cycles. The busy cycles count down
+in every cycle, during a refresh too, because an event's busy time already
+includes what is left of a refresh it overlaps.
 
 Tiers, highest first: urgent, coherent, row hit, rest. The pick is the oldest
 eligible entry (in admission order) of the highest non-empty tier. A forwarded

@@ -97,7 +97,8 @@ module lmf_bank_track
     end
   end
 
-  // Advance the ready counters. The pick raises its bank's counter one edge after the select,
+  // Advance the ready counters. They count down through a refresh too, because the busy time of
+  // an event already includes the rest of a refresh that it overlaps. The pick raises its bank's counter one edge after the select,
   // so it loads one less than bank_gap, and the bank that pick names is held busy in the cycle
   // between. The bank then reads busy in the same cycles as if it had been raised at the select
   // edge, which keeps waiting entries of the bank from counting that cycle as eligible.
@@ -107,10 +108,8 @@ module lmf_bank_track
     end else begin
       for (int bank = 0; bank < NumBanks; bank++) begin
         logic [BusyWidth-1:0] count;
-        logic                 held;
-        held  = be_refresh_busy[bank>>BankInRankWidth];
         count = ready_count[bank];
-        if (!held && (count != '0)) count = count - BusyWidth'(1);
+        if (count != '0) count = count - BusyWidth'(1);
         if (be_evt_valid && (event_bank == bank_t'(bank))) count = be_evt.busy;
         if (pick_mark && (pick_bank == bank_t'(bank)) && (bank_gap != '0) &&
             (count < BusyWidth'(bank_gap) - BusyWidth'(1))) begin
