@@ -47,6 +47,7 @@ module lmf_hazard
   line_addr_t [ Entries-1:0]               line;
   logic       [ Entries-1:0]               write;
   logic       [ Entries-1:0]               nonmod;
+  logic       [ Entries-1:0]               coherent;
   logic       [ Entries-1:0]               tail;
   logic       [ Entries-1:0]               has_pred;
   entry_t     [ Entries-1:0]               pred;
@@ -74,6 +75,7 @@ module lmf_hazard
   entry_t                                  order_pred_entry;
   logic                                    line_hit;
   logic                                    tail_write;
+  logic                                    tail_coherent;
   logic                                    tail_nonmod;
   logic                                    tail_complete;
   logic                                    tail_all_bytes;
@@ -125,6 +127,7 @@ module lmf_hazard
     line_hit = |line_match;
     tail_write = |(line_match & write);
     tail_nonmod = |(line_match & nonmod);
+    tail_coherent = |(line_match & coherent);
     tail_complete = |(line_match & data_complete);
     tail_all_bytes = |(line_match & all_bytes);
     tail_pinned = |(line_match & pinned);
@@ -137,11 +140,13 @@ module lmf_hazard
   // Non-modifiable requests take part in neither. AXI does not allow them to
   // be merged, and a forwarded read that waited on the order token of the
   // write it pins would never be picked. A select candidate can be picked in
-  // this cycle, after its line has been read, so it takes neither.
+  // this cycle, after its line has been read, so it takes neither. An AXI
+  // write never merges into a coherent write, which would then wait for the
+  // AXI master's W data and could miss the coherent wait bound.
   always_comb begin
     do_merge = lookup.valid && lookup.write && !lookup.nonmod && line_hit && tail_write
         && !tail_nonmod && tail_complete && !tail_pinned && !tail_merge_wait && !tail_urgent
-        && !tail_candidate;
+        && !tail_candidate && !(Cfg.coh_en && tail_coherent && lookup.source != SourceCoh);
     do_forward = Cfg.fwd_en && lookup.valid && !lookup.write && !lookup.nonmod && line_hit
         && tail_write && tail_complete && tail_all_bytes && !tail_merge_wait && !tail_urgent
         && !tail_candidate;
@@ -229,6 +234,7 @@ module lmf_hazard
       line[lookup.entry] <= lookup.line;
       write[lookup.entry] <= lookup.write;
       nonmod[lookup.entry] <= lookup.nonmod;
+      coherent[lookup.entry] <= lookup.source == SourceCoh;
       pred[lookup.entry] <= line_pred;
       pred_write[lookup.entry] <= tail_write;
       forward_source[lookup.entry] <= line_pred;
@@ -295,6 +301,11 @@ module lmf_hazard
   merge_target_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       do_merge |-> pin_count[line_pred] == '0 && !merge_wait[line_pred] && !urgent[line_pred]);
+
+  axi_merge_not_coherent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_merge && lookup.source != SourceCoh |-> !coherent[line_pred])
+  else $error("AXI write merged into coherent write %0d", line_pred);
 
   merge_never_forward :
   assert property (@(posedge clk) disable iff (!rst_n) !(do_merge && do_forward));
