@@ -14,7 +14,6 @@ module lmf_sched_qualify_check
     input logic  [PoolEntries-1:0] pinned,
     input logic  [PoolEntries-1:0] merge_pending,
     input logic  [PoolEntries-1:0] data_complete,
-    input logic  [PoolEntries-1:0] complete_now,
     input logic  [PoolEntries-1:0] entry_bank_ready,
     input logic  [PoolEntries-1:0] entry_row_hit,
     input logic  [PoolEntries-1:0] qos_urgent,
@@ -34,8 +33,7 @@ module lmf_sched_qualify_check
     for (int entry = 0; entry < PoolEntries; entry++) begin
       could_go[entry] = entry_valid[entry] && !blocked[entry] && !pinned[entry] &&
           (entry_bank_ready[entry] || entry_forwarded[entry]) && (!entry_write[entry] ||
-          ((data_complete[entry] || complete_now[entry]) &&
-          (!merge_pending[entry] || complete_now[entry])));
+          (data_complete[entry] && !merge_pending[entry]));
       starving[entry] = starve_urgent[entry] && !entry_forwarded[entry];
       if (starving[entry] && could_go[entry]) bank_starving[entry_bank[entry]] = 1'b1;
     end
