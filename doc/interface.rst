@@ -348,23 +348,53 @@ Each class c has a reserve r_c and an exponent k_c in -3..3 (alpha_c = 2^k_c).
 The shared part is S = 64 minus the sum of the reserves. With occ_c the
 class's entries in the subchannel, u_c = max(0, occ_c - r_c) and F = S minus
 the sum of all u_c, a request of class c may be admitted when occ_c < r_c or
-u_c < alpha_c x F. The comparison is exact and uses shifts only: for k_c of 0
-or more it is u_c < F x 2^k_c, and for negative k_c it is u_c x 2^-k_c < F. A
-merged write must meet the same rule although it takes no
-entry. The register page gives the reset values and the refusal rules (the
-coherent reserve is at least 16 in the default build, and the reserves sum to
-at most 64). Class occupancy is readable per subchannel.
+u_c < alpha_c x F. The comparison uses shifts only: for k_c of 0 or more it is
+u_c < F x 2^k_c, and for negative k_c it is u_c x 2^-k_c < F. A merged write
+must meet the same rule although it takes no entry. The register page gives
+the reset values and the refusal rules (the coherent reserve is at least 16 in
+the default build, and the reserves sum to at most 64). Class occupancy is
+readable per subchannel.
+
+The rule is evaluated one cycle ahead. The allowance of cycle t is computed in
+cycle t - 1 from the class counts registered at the start of cycle t - 1, with
+one entry added to the class admitted in cycle t - 1 (a merged write counts as
+an entry here). Entries freed in cycle t - 1 still count. The counts of the
+allowance are therefore never below the true counts of cycle t, and because
+the rule only becomes harder to meet as any count rises, a class never passes
+its reserve or its threshold. An entry freed in cycle t - 1 counts toward the
+allowance of cycle t + 1, so admission can refuse a request in the one cycle
+after a free that the rule on the true counts would admit.
+
+A checker of this rule evaluates it at every admission on the true class
+counts of the admission cycle (entries freed in that cycle still count). It
+must not report a refusal as an error.
 
 Coherent credits bound the coherent class, so a coherent request always finds
 an entry: a credit returns to the home node only once the last resource of its
-request is freed.
+request is freed. The allowance lag does not break this, because a request
+sent on a returned credit reaches admission at least two cycles after the
+free, when the allowance no longer counts the freed entry.
 
-ROB limits and bank cap
-~~~~~~~~~~~~~~~~~~~~~~~
+ROB lines and bank cap
+~~~~~~~~~~~~~~~~~~~~~~
 
-Each AXI port p may hold at most ``rob_limit[p]`` ROB lines in each half of the
-ROB. In the default build 16 lines of each half are kept for coherent reads, so
-the limits sum to at most 48; in the min build to at most 64. An AXI request is
+Each half of the ROB holds 64 lines. In the default build 16 lines of each half
+are kept for coherent reads, one for each coherent credit of the subchannel,
+and the other 48 are AXI lines. In the min build all 64 are AXI lines. A
+coherent read takes its line at admission, and its line never
+counts against an AXI port.
+
+Each AXI port p has a reserve ``rob_reserve[p]`` and a cap ``rob_cap[p]``,
+both counted per half. The AXI lines not reserved form the shared part
+S_rob = (AXI lines) - (sum of the three reserves). With h_p the lines that
+port p holds in the half and v_p = max(0, h_p - rob_reserve[p]) its use of the
+shared part, an AXI read of port p may take a line of the half when
+
+* h_p < ``rob_cap[p]``, and
+* h_p < ``rob_reserve[p]`` or the sum of v_q over the three ports is below
+  S_rob.
+
+A line freed in the admission cycle can be counted as free. An AXI request is
 not admitted while its bank already holds ``bank_queue_max`` (reset 16) AXI
 entries of the subchannel.
 
@@ -374,7 +404,7 @@ Arbitration
 The coherent queue goes first. The AXI heads (each port's read queue for the
 subchannel and, when its head maps there, its write queue) are arbitrated by
 weighted round robin across ports, and a port alternates between its read and
-write heads. A head that cannot be admitted (class, ROB limit, bank cap, no
+write heads. A head that cannot be admitted (class, ROB line rule, bank cap, no
 free entry) does not take the slot from one that can.
 
 With QoS, each AXI port has one share account for both subchannels, filled in

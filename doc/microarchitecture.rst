@@ -20,7 +20,8 @@ lmf_addr_map       7           Line address to subchannel and DRAM coordinates
                                (one per AXI port side and one in the coherent port)
 lmf_subch          2           Wrapper of the five units below
 lmf_admit          2           Source arbitration, class limits, pool free list,
-                               ROB-line free list, per-port ROB limits, bank cap
+                               ROB-line free list, per-port ROB reserves and
+                               caps, bank cap
 lmf_hazard         2           Line CAM, chains, merges, forwarding pins, order
                                tokens, RAW-blocked read count
 lmf_wbuf           2           Write lines, byte enables, data-complete bits
@@ -125,8 +126,21 @@ ROB
   set and are present at once. The ROB sends whole lines to a port's R buffer,
   one credit per R-buffer line, and the port returns a credit when the line's
   last beat leaves on R. A freed ROB line is returned to its subchannel's
-  admission unit, at most two per bank per cycle. A port at its ROB limit can be
-  admitted in the cycle one of its lines is freed.
+  admission unit, at most two per bank per cycle.
+
+
+Class allowance
+  Admission keeps one allowance flop per class, loaded at every edge. In each
+  cycle it evaluates the class rule four times from the registered class
+  counts and CSR fields, each time with one entry added to a different class,
+  and the class of the request that commits in that cycle selects which
+  result is loaded. With no commit the counts as registered are used. Frees of
+  the cycle are not subtracted. The arbitration of the next cycle reads only
+  the flops, so no path runs from the CSR fields or the class counts through
+  arbitration to the class counts within one cycle. The flops reset to
+  refuse every class, which costs nothing because the ports are closed after
+  reset. The protected fields change only while the block is quiesced and
+  idle, so the one-cycle delay of a CSR write is never seen by a request.
 
 Opening after reset
   ``lmf_top`` keeps every port closed, ignores back-end returns and credit

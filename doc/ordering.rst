@@ -122,13 +122,41 @@ could close into a deadlock. They stay live because of these rules:
   copy engine waits on before it sends that W data. With a write alpha of one
   the dynamic threshold alone leaves room, but with a larger alpha and no read
   reserve the writes can hold the whole shared part.
-* Each AXI port's ROB lines in a bank are its own (per-port limits that sum to
-  at most the bank's AXI lines), so a port's younger lines cannot fill a bank
-  while its older line waits in the other bank.
+* Every AXI port keeps a reserve of at least one ROB line in each half, and
+  the reserves fit in the AXI lines of the half. Other ports take only their
+  own reserves and the shared part, so a port that holds no line in a half can
+  always take one there.
 * The coherent reserve in the pool and in the ROB covers every coherent
   credit, so a coherent request always finds an entry.
 * A write's W data is taken only once the write is admitted, and a port's
   writes are admitted in order.
+* The class allowance and the ROB line rule never count fewer entries or
+  lines than are in use. A lag only delays an admission, because the counts
+  catch up with every free within two cycles whatever else happens.
+
+ROB lines
+~~~~~~~~~
+
+A port releases its lines in per-ID order, so a line can wait for an older
+line of the same ID in the other half. A port's read line requests to one
+subchannel are admitted in split order. Take the oldest read line X of port p
+that is not yet admitted, and let b be its half. Every line that p holds in b
+was admitted before X and is older, so every line it waits for is older than
+X and already admitted. The back end returns each of them and the master
+takes R, so they are all released and p comes to hold no line in b. The other ports then hold at most
+their reserves plus the shared part, which leaves at least ``rob_reserve[p]``
+lines free, and p is below its reserve and its cap. X is admitted once
+arbitration reaches p, and by induction over the split order every read of
+every port is admitted.
+
+The case of the first design review (two ports, two halves, each port's
+younger same-ID lines filling the half in which the other port's older line
+waits) cannot arise. Each port's older line finds its own reserve free in that
+half, because the younger lines of the other port can use only that port's
+reserve and the shared part.
+
+The cap is not needed for this argument. It keeps one port from holding the
+whole shared part while the others run on their reserves.
 
 Cases found by the models and the testbench
 -------------------------------------------
@@ -188,3 +216,14 @@ per-request watchdog and the reference model checking the data.
      - Both writes hold the shared entries, the reads are never admitted, and
        the W data never comes
      - Refused by configuration. With the reset reserves both writes complete
+   * - ROB reserve of one line per port
+     - Ports 0 and 1, one ID each. Port 2, with a cap of 48, first takes every
+       AXI line it can in both halves with reads held by a long bank busy.
+       Port 0 then sends a read to subchannel 0 and one to subchannel 1, port 1
+       the same with the subchannels swapped, and port 2's reads return one at
+       a time
+     - With a reserve of 0, the first freed line of each half goes to the
+       younger read of the other port, and neither older read is ever
+       admitted
+     - Reserve 0 is refused by configuration. With reserves of 1 each older
+       read takes its reserved line, and every read is answered in ID order

@@ -47,7 +47,7 @@ default build first and the min build second.
 Offset       Name                Access  Reset                  Contents
 ===========  ==================  ======  =====================  ===============================
 0x000        ID                  RO      0x4C4D4645             Fixed identification value
-0x004        VERSION             RO      0x00010000             Register map version
+0x004        VERSION             RO      0x00020000             Register map version
 0x008        BUILD               RO      0x7 / 0x0              Options present in this build
 0x010        CTRL                RW      0x0                    QUIESCE
 0x014        STATUS              RO      inputs                 IDLE, mode per subchannel
@@ -70,10 +70,11 @@ Offset       Name                Access  Reset                  Contents
 0x140        ADM_RESERVE         P       0x04040410 /           Class reserves
                                          0x04040400
 0x144        ADM_ALPHA           P       0x00000100             Class alpha exponents
-0x148        ADM_ROB_LIMIT       P       0x00101010 /           ROB lines per port and bank
-                                         0x00161515
+0x148        ADM_ROB_RESERVE     P       0x00040404             Reserved ROB lines per port
 0x14C        ADM_BANK_QUEUE      P       0x00000010             AXI entries per bank
 0x150        ADM_WEIGHT          P       0x00010101             Arbitration weight per port
+0x154        ADM_ROB_CAP         P       0x00181818 /           ROB lines per port at most
+                                         0x00202020
 0x160        SCH_WATERMARK       P       0x00080820             Write-mode watermarks and batch
 0x164        SCH_TIMEOUT         P       0x02000080             Mode timeout and wait limit
 0x168        SCH_BANK            P       0x00001004             Bank gap and starvation
@@ -89,7 +90,7 @@ Identification and control
 --------------------------
 
 ID always reads 0x4C4D4645. VERSION holds the major number of the register map
-in bits 31:16 (1) and the minor number in bits 15:0 (0).
+in bits 31:16 (2) and the minor number in bits 15:0 (0).
 
 =========  =====  =========  =======================================================
 Register   Bits   Field      Meaning
@@ -151,32 +152,34 @@ The class fields of ADM_RESERVE and ADM_ALPHA use the same byte lanes as the
 occupancy registers: COH in lane 0, RT in lane 1, BE in lane 2 and WR in
 lane 3. The per-port fields use lane n for AXI port n.
 
-==============  =====  ================  =================================================
-Register        Bits   Field             Meaning
-==============  =====  ================  =================================================
-ADM_RESERVE     6:0    COH, RT, BE, WR   Reserved pool entries of the class (one per lane)
-ADM_ALPHA       2:0    COH, RT, BE, WR   Exponent k of alpha = 2^k, two's complement
-                                         (one per lane)
-ADM_ROB_LIMIT   6:0    PORT0, 1, 2       ROB lines that the port may hold in each ROB bank
-                                         (one per lane)
-ADM_BANK_QUEUE  5:0    MAX               AXI admission to a bank stops while the bank holds
-                                         this many AXI entries
-ADM_WEIGHT      3:0    PORT0, 1, 2       Weight of the port in admission arbitration
-                                         (one per lane)
-SCH_WATERMARK   6:0    WRITE_HIGH        Pending writes that start write mode
-SCH_WATERMARK   14:8   WRITE_LOW         Pending writes at which write mode may end
-SCH_WATERMARK   22:16  MIN_BATCH         Write picks before write mode may end on
-                                         WRITE_LOW
-SCH_TIMEOUT     9:0    MODE_TIMEOUT      Cycles a request waits for the other mode before
-                                         the mode changes
-SCH_TIMEOUT     27:16  WAIT_LIMIT        Cycles an eligible entry waits unpicked before it
-                                         turns urgent
-SCH_BANK        3:0    BANK_GAP          Cycles a bank is masked from select after a pick
-SCH_BANK        15:8   STARVE_THRESHOLD  Bypasses by younger picks to the same bank before
-                                         an entry turns urgent
-QOS_RT_LEVEL    3:0    PORT0, 1, 2       ARQOS at or above which a read of the port is
-                                         real time (one per lane)
-==============  =====  ================  =================================================
+================  =====  ================  =================================================
+Register          Bits   Field             Meaning
+================  =====  ================  =================================================
+ADM_RESERVE       6:0    COH, RT, BE, WR   Reserved pool entries of the class (one per lane)
+ADM_ALPHA         2:0    COH, RT, BE, WR   Exponent k of alpha = 2^k, two's complement
+                                           (one per lane)
+ADM_ROB_RESERVE   6:0    PORT0, 1, 2       ROB lines of each half kept for the port (one per
+                                           lane)
+ADM_ROB_CAP       6:0    PORT0, 1, 2       ROB lines that the port may hold in each half
+                                           (one per lane)
+ADM_BANK_QUEUE    5:0    MAX               AXI admission to a bank stops while the bank holds
+                                           this many AXI entries
+ADM_WEIGHT        3:0    PORT0, 1, 2       Weight of the port in admission arbitration
+                                           (one per lane)
+SCH_WATERMARK     6:0    WRITE_HIGH        Pending writes that start write mode
+SCH_WATERMARK     14:8   WRITE_LOW         Pending writes at which write mode may end
+SCH_WATERMARK     22:16  MIN_BATCH         Write picks before write mode may end on
+                                           WRITE_LOW
+SCH_TIMEOUT       9:0    MODE_TIMEOUT      Cycles a request waits for the other mode before
+                                           the mode changes
+SCH_TIMEOUT       27:16  WAIT_LIMIT        Cycles an eligible entry waits unpicked before it
+                                           turns urgent
+SCH_BANK          3:0    BANK_GAP          Cycles a bank is masked from select after a pick
+SCH_BANK          15:8   STARVE_THRESHOLD  Bypasses by younger picks to the same bank before
+                                           an entry turns urgent
+QOS_RT_LEVEL      3:0    PORT0, 1, 2       ARQOS at or above which a read of the port is
+                                           real time (one per lane)
+================  =====  ================  =================================================
 
 QoS regulators
 --------------
@@ -270,9 +273,12 @@ MAP_BG_SEL             ROW_BITS is at most 18
 ADM_RESERVE            The four reserves sum to at most 64
 ADM_RESERVE            COH is at least 16 when the coherent port is built
 ADM_RESERVE            RT and BE are each at least 1
-ADM_ROB_LIMIT          The three limits sum to at most 48 when the coherent port
-                       is built, and to at most 64 when it is not
-ADM_ROB_LIMIT          Every limit is at least 1
+ADM_ROB_RESERVE        Every reserve is at least 1
+ADM_ROB_RESERVE        The three reserves sum to at most 48 when the coherent
+                       port is built, and to at most 64 when it is not
+ADM_ROB_CAP            Every cap is at least the reserve of its port
+ADM_ROB_CAP            Every cap is at most 48 when the coherent port is built,
+                       and at most 64 when it is not
 ADM_ALPHA              No exponent is -4 (encoding 0b100)
 ADM_BANK_QUEUE         MAX is at least 1
 SCH_WATERMARK          WRITE_LOW is below WRITE_HIGH
@@ -284,11 +290,13 @@ All other protected fields accept any value, including zero: the hash masks,
 the port weights, MIN_BATCH, QOS_RT_LEVEL and the QoS regulator fields.
 
 The coherent reserve covers the 16 credits that the home node holds per
-subchannel, and the 48 AXI lines of a ROB bank are what is left once 16 lines
-are kept for coherent reads. A limit sum of at most 48 gives each port lines of
-its own in each bank, so the ports cannot deadlock one another through the ROB.
-A port with a limit of 0 could never hold a ROB line, so its reads would never
-complete. The read reserves keep writes that wait for W data from taking every
+subchannel, and the 48 AXI lines of a ROB half are what is left once 16 lines
+are kept for coherent reads. A ROB reserve of at least one line in each half,
+with reserves that fit in the AXI lines, lets the oldest waiting read of every
+port take a line, so the ports cannot deadlock one another through the ROB. A
+cap below the reserve would leave reserved lines that the port can never use.
+At reset each port keeps 4 lines of each half and may hold half of the AXI
+lines. The read reserves keep writes that wait for W data from taking every
 entry that the reads supplying that data would need; without them a copy
 engine can deadlock the pool.
 
