@@ -128,6 +128,14 @@ ROB
   last beat leaves on R. A freed ROB line is returned to its subchannel's
   admission unit, at most two per bank per cycle.
 
+  A ring slot is freed at the edge where its line is released, while older
+  slots of other IDs may still wait, and ``ring_next_slot`` is the lowest free
+  slot. Per-ID order comes from the links between slots of one ID. Among the
+  releasable slots the ring takes turns, starting after the slot it released
+  last. Each ring compares a written line with the ROB line bound to every
+  busy slot and marks the matching slot ready at the edge of the write, so no
+  owner table lies between a back-end return and the ring and no cycle is
+  added.
 
 Class allowance
   Admission keeps one allowance flop per class, loaded at every edge. In each

@@ -64,8 +64,6 @@ module lmf_rob
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_present;
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_coh;
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_error;
-  port_index_t                                         owner_port        [NumSubch][RobBankLines];
-  slot_t                                               owner_slot        [NumSubch][RobBankLines];
   logic          [CohTagWidth-1:0]                     owner_tag         [NumSubch][RobBankLines];
 
   // Admission binds
@@ -78,15 +76,13 @@ module lmf_rob
   logic          [   NumSubch-1:0]                     write_from_return;
   rob_line_t     [   NumSubch-1:0]                     write_line;
   logic          [   NumSubch-1:0]                     write_error;
-  logic          [   NumSubch-1:0]                     write_coh;
-  port_index_t   [   NumSubch-1:0]                     write_port;
-  slot_t         [   NumSubch-1:0]                     write_slot;
+  rob_tag_t      [   NumSubch-1:0]                     write_tag;
   logic          [   NumSubch-1:0]                     fwd_empty;
   logic          [   NumSubch-1:0]                     return_error;
 
   // Ring fills and releases
   logic          [NumAxiPorts-1:0][      NumSubch-1:0] ring_bind_valid;
-  logic          [NumAxiPorts-1:0][      NumSubch-1:0] ring_fill_valid;
+  logic          [NumAxiPorts-1:0][      NumSubch-1:0] ring_fill_hit;
   logic          [NumAxiPorts-1:0]                     ring_empty;
   logic          [NumAxiPorts-1:0]                     release_request;
   logic          [NumAxiPorts-1:0]                     release_no_line;
@@ -170,26 +166,16 @@ module lmf_rob
         .read_data        (read_data[subch])
     );
 
-    // Look up the owner of the written line
     assign write_error[subch] = write_from_return[subch] && be_ret[subch].error;
-    assign write_coh[subch]   = line_coh[subch][write_line[subch]];
-    assign write_port[subch]  = owner_port[subch][write_line[subch]];
-    assign write_slot[subch]  = owner_slot[subch][write_line[subch]];
 
-    for (genvar port = 0; port < NumAxiPorts; port++) begin : g_fill
-      assign ring_fill_valid[port][subch] = write_valid[subch] && !write_coh[subch] &&
-          write_port[subch] == port_index_t'(port);
-    end
+    assign write_tag[subch]   = {subch[0], write_line[subch]};
   end
 
   // Order rings
   for (genvar port = 0; port < NumAxiPorts; port++) begin : g_ring
     slot_t [NumSubch-1:0] bind_slot;
-    slot_t [NumSubch-1:0] fill_slot;
-
     for (genvar subch = 0; subch < NumSubch; subch++) begin : g_subch
       assign bind_slot[subch] = alloc[subch].req.slot;
-      assign fill_slot[subch] = write_slot[subch];
     end
 
     lmf_rob_ring #(
@@ -205,9 +191,10 @@ module lmf_rob
         .bind_valid     (ring_bind_valid[port]),
         .bind_slot      (bind_slot),
         .bind_line      (bind_tag),
-        .fill_valid     (ring_fill_valid[port]),
-        .fill_slot      (fill_slot),
+        .fill_valid     (write_valid),
+        .fill_line      (write_tag),
         .fill_error     (write_error),
+        .fill_hit       (ring_fill_hit[port]),
         .release_request(release_request[port]),
         .release_no_line(release_no_line[port]),
         .release_line   (release_line[port]),
@@ -304,9 +291,7 @@ module lmf_rob
   always_ff @(posedge clk) begin
     for (int subch = 0; subch < NumSubch; subch++) begin
       if (bind_axi[subch] || bind_coh[subch]) begin
-        owner_port[subch][alloc[subch].rob_line] <= port_index_t'(alloc[subch].req.source);
-        owner_slot[subch][alloc[subch].rob_line] <= alloc[subch].req.slot;
-        owner_tag[subch][alloc[subch].rob_line]  <= alloc[subch].req.id;
+        owner_tag[subch][alloc[subch].rob_line] <= alloc[subch].req.id;
       end
     end
   end
@@ -404,6 +389,17 @@ module lmf_rob
     no_double_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         &read_valid[subch] |-> read_line[subch][0] != read_line[subch][1]);
+
+    logic [NumAxiPorts-1:0] fill_hits;
+
+    for (genvar port = 0; port < NumAxiPorts; port++) begin : g_port
+      assign fill_hits[port] = ring_fill_hit[port][subch];
+    end
+
+    write_fills_owner_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) write_valid[subch] |-> $countones(
+        fill_hits
+    ) == (line_coh[subch][write_line[subch]] ? 0 : 1));
   end
 `endif
 

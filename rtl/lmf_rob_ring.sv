@@ -24,9 +24,10 @@ module lmf_rob_ring
     input rob_tag_t [NumSubch-1:0] bind_line,
 
     // Lines written in either bank
-    input logic  [NumSubch-1:0] fill_valid,
-    input slot_t [NumSubch-1:0] fill_slot,
-    input logic  [NumSubch-1:0] fill_error,
+    input  logic     [NumSubch-1:0] fill_valid,
+    input  rob_tag_t [NumSubch-1:0] fill_line,
+    input  logic     [NumSubch-1:0] fill_error,
+    output logic     [NumSubch-1:0] fill_hit,
 
     // Oldest releasable slot
     output logic                          release_request,
@@ -44,10 +45,8 @@ module lmf_rob_ring
     output logic empty
 );
 
-  localparam int unsigned PointerWidth = SlotWidth + 1;
   localparam int unsigned CreditWidth = 8;
 
-  typedef logic [PointerWidth-1:0] pointer_t;
   typedef logic [CreditWidth-1:0] credit_t;
 
   localparam credit_t CreditStart = credit_t'(Cfg.r_buffer_lines);
@@ -55,7 +54,7 @@ module lmf_rob_ring
   ring_slot_t                 slot_entry      [RingSlots];
   rob_tag_t                   slot_line       [RingSlots];
   slot_t                      successor       [RingSlots];
-  logic       [RingSlots-1:0] released;
+  logic       [RingSlots-1:0] busy;
   logic       [RingSlots-1:0] data_ready;
   logic       [RingSlots-1:0] data_error;
   logic       [RingSlots-1:0] pred_done;
@@ -63,18 +62,12 @@ module lmf_rob_ring
   logic       [RingSlots-1:0] is_tail;
   logic       [RingSlots-1:0] bound;
 
-  pointer_t                   head;
-  pointer_t                   tail;
-  pointer_t                   head_next;
-  pointer_t                   count;
+  slot_t                      release_start;
   credit_t                    credits;
 
-  logic       [RingSlots-1:0] in_range;
-  logic       [RingSlots-1:0] busy;
+  logic       [RingSlots-1:0] fill_match      [ NumSubch];
   logic       [RingSlots-1:0] releasable;
   logic       [RingSlots-1:0] id_match;
-  logic                       busy_any;
-  slot_t                      first_busy;
   logic                       release_any;
   slot_t                      release_slot;
   logic                       match_any;
@@ -103,32 +96,35 @@ module lmf_rob_ring
     return (|upper) ? lowest_upper : lowest_any;
   endfunction
 
-  // Occupancy
-  assign count     = tail - head;
-  assign full      = count[SlotWidth];
-  assign empty     = head == tail;
-  assign next_slot = tail[SlotWidth-1:0];
-
+  // Match written lines against the bound slots. Comparing every slot keeps
+  // the back-end return off the owner-table lookup.
   always_comb begin
-    for (int slot = 0; slot < RingSlots; slot++) begin
-      if (full) begin
-        in_range[slot] = 1'b1;
-      end else if (tail[SlotWidth-1:0] >= head[SlotWidth-1:0]) begin
-        in_range[slot] = slot_t'(slot) >= head[SlotWidth-1:0] &&
-            slot_t'(slot) < tail[SlotWidth-1:0];
-      end else begin
-        in_range[slot] = slot_t'(slot) >= head[SlotWidth-1:0] ||
-            slot_t'(slot) < tail[SlotWidth-1:0];
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        fill_match[subch][slot] = fill_valid[subch] && busy[slot] && bound[slot] &&
+            slot_line[slot] == fill_line[subch];
+      end
+      fill_hit[subch] = |fill_match[subch];
+    end
+  end
+
+  // Hand out the lowest free slot
+  always_comb begin
+    next_slot = '0;
+    for (int slot = RingSlots - 1; slot >= 0; slot--) begin
+      if (!busy[slot]) begin
+        next_slot = slot_t'(slot);
       end
     end
   end
 
-  assign busy = in_range & ~released;
-  assign releasable = busy & data_ready & pred_done;
+  assign full = &busy;
+  assign empty = busy == '0;
 
-  // Pick the oldest releasable slot
+  // Release round robin over the slots whose data and predecessor are done
+  assign releasable = busy & data_ready & pred_done;
   assign release_any = |releasable;
-  assign release_slot = first_from(releasable, head[SlotWidth-1:0]);
+  assign release_slot = first_from(releasable, release_start);
 
   assign release_entry = slot_entry[release_slot];
   assign release_request = release_any && credits != '0;
@@ -139,17 +135,6 @@ module lmf_rob_ring
   assign release_last = release_entry.last;
   assign release_resp    = (!release_entry.no_line && data_error[release_slot]) ?
       RespSlvErr : release_entry.resp;
-
-  // Skip the head over released slots
-  assign busy_any = |busy;
-  assign first_busy = first_from(busy, head[SlotWidth-1:0]);
-
-  always_comb begin
-    head_next = tail;
-    if (busy_any) begin
-      head_next = {head[SlotWidth] ^ (first_busy < head[SlotWidth-1:0]), first_busy};
-    end
-  end
 
   // Look up the youngest unreleased slot with the pushed ID
   always_comb begin
@@ -170,16 +155,14 @@ module lmf_rob_ring
   assign match_any       = |id_match;
   assign match_releasing = release_grant && release_slot == match_slot;
 
-  // Pointers and credits
+  // Release pointer and credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head    <= '0;
-      tail    <= '0;
-      credits <= CreditStart;
+      release_start <= '0;
+      credits       <= CreditStart;
     end else begin
-      head <= head_next;
-      if (push) begin
-        tail <= tail + 1'b1;
+      if (release_grant) begin
+        release_start <= release_slot + 1'b1;
       end
       credits <= credits - credit_t'(release_grant) + credit_t'(credit_return);
     end
@@ -188,7 +171,7 @@ module lmf_rob_ring
   // Slot flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      released      <= '0;
+      busy          <= '0;
       data_ready    <= '0;
       data_error    <= '0;
       pred_done     <= '0;
@@ -200,14 +183,17 @@ module lmf_rob_ring
         if (bind_valid[subch]) begin
           bound[bind_slot[subch]] <= 1'b1;
         end
-        if (fill_valid[subch]) begin
-          data_ready[fill_slot[subch]] <= 1'b1;
-          data_error[fill_slot[subch]] <= fill_error[subch];
+        for (int slot = 0; slot < RingSlots; slot++) begin
+          if (fill_match[subch][slot]) begin
+            data_ready[slot] <= 1'b1;
+            data_error[slot] <= fill_error[subch];
+          end
         end
       end
 
+      // Free the slot at its release, whatever older slots still wait
       if (release_grant) begin
-        released[release_slot] <= 1'b1;
+        busy[release_slot] <= 1'b0;
         if (has_successor[release_slot]) begin
           pred_done[successor[release_slot]] <= 1'b1;
         end
@@ -216,7 +202,7 @@ module lmf_rob_ring
       // A predecessor released at this very edge never learns of its successor,
       // so the new slot starts with its predecessor done.
       if (push) begin
-        released[next_slot]      <= 1'b0;
+        busy[next_slot]          <= 1'b1;
         data_ready[next_slot]    <= push_slot.no_line;
         data_error[next_slot]    <= 1'b0;
         pred_done[next_slot]     <= !match_any || match_releasing;
@@ -250,12 +236,29 @@ module lmf_rob_ring
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [RingSlots-1:0] older_same_id;
+  // Number the pushes to check release order by ID
+  longint unsigned                 push_count;
+  longint unsigned                 push_order    [RingSlots];
+  logic            [RingSlots-1:0] older_same_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_count <= 0;
+    end else if (push) begin
+      push_count <= push_count + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      push_order[next_slot] <= push_count;
+    end
+  end
 
   always_comb begin
     for (int slot = 0; slot < RingSlots; slot++) begin
       older_same_id[slot] = busy[slot] && slot_entry[slot].id == release_entry.id &&
-          (slot_t'(slot) - head[SlotWidth-1:0]) < (release_slot - head[SlotWidth-1:0]);
+          push_order[slot] < push_order[release_slot];
     end
   end
 
@@ -268,10 +271,10 @@ module lmf_rob_ring
         bind_valid[subch] |-> busy[bind_slot[subch]] && !bound[bind_slot[subch]] &&
         !slot_entry[bind_slot[subch]].no_line);
 
-    fill_bound_slot :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fill_valid[subch] |-> busy[fill_slot[subch]] && bound[fill_slot[subch]] &&
-        !data_ready[fill_slot[subch]]);
+    fill_one_waiting_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_hit[subch] |-> $onehot(
+        fill_match[subch]
+    ) && (fill_match[subch] & data_ready) == '0);
   end
 
   binds_distinct :

@@ -14,6 +14,8 @@ module lmf_rob_tb #(
   localparam int unsigned CohWaitMax = 32;
   localparam int unsigned NumTags = 1 << CohTagWidth;
   localparam real ThroughputTarget = 1.94;
+  localparam int unsigned HoldCycles = 2000;
+  localparam int unsigned HoldReleasedMin = 4 * RingSlots;
 
   typedef enum int {
     LineFree,
@@ -111,7 +113,6 @@ module lmf_rob_tb #(
   int unsigned  order            [NumAxiPorts] [           $];
   int unsigned  unbound          [NumAxiPorts] [    NumSubch] [$];
   int unsigned  port_lines       [NumAxiPorts] [    NumSubch];
-  slot_t        expected_next    [NumAxiPorts];
   int unsigned  rbuffer_done     [NumAxiPorts] [           $];
   line_kind_e   line_kind        [   NumSubch] [RobBankLines];
   int unsigned  line_port        [   NumSubch] [RobBankLines];
@@ -140,6 +141,13 @@ module lmf_rob_tb #(
   int unsigned  measured_lines;
   int unsigned  measured_returns;
   logic         measuring;
+  logic         hold_active;
+  logic         hold_set;
+  int unsigned  hold_port;
+  int unsigned  hold_subch;
+  int unsigned  hold_line;
+  int unsigned  hold_id;
+  int unsigned  hold_released;
   logic         error_return_now;
 
   function automatic void fail(string what);
@@ -165,7 +173,6 @@ module lmf_rob_tb #(
     for (int port = 0; port < NumAxiPorts; port++) begin
       order[port].delete();
       rbuffer_done[port].delete();
-      expected_next[port] = '0;
       for (int subch = 0; subch < NumSubch; subch++) begin
         unbound[port][subch].delete();
         port_lines[port][subch] = 0;
@@ -254,6 +261,9 @@ module lmf_rob_tb #(
     end
     order[port].delete(position);
     lines_released++;
+    if (hold_active && hold_set && port == hold_port) begin
+      hold_released++;
+    end
     if (measuring) begin
       measured_lines++;
     end
@@ -434,7 +444,9 @@ module lmf_rob_tb #(
       ring_slot[port] = '0;
       if (ring_full[port] === 1'b0 && chance(push_percent)) begin
         ring_push[port] = 1'b1;
-        ring_slot[port].id = AxiIdWidth'($urandom_range(id_count - 1));
+        do begin
+          ring_slot[port].id = AxiIdWidth'($urandom_range(id_count - 1));
+        end while (hold_active && hold_set && port == hold_port && ring_slot[port].id == hold_id);
         ring_slot[port].beats = BeatCountWidth'($urandom_range(beats_max, 1));
         ring_slot[port].last = chance(50);
         ring_slot[port].no_line = chance(no_line_percent);
@@ -448,14 +460,28 @@ module lmf_rob_tb #(
 
       be_ret_valid[subch] = 1'b0;
       be_ret[subch] = '0;
+      if (hold_active && !hold_set) begin
+        foreach (waiting[subch][index]) begin
+          if (!hold_set && line_kind[subch][waiting[subch][index]] == LineAxi &&
+              line_port[subch][waiting[subch][index]] == hold_port) begin
+            hold_set   = 1'b1;
+            hold_subch = subch;
+            hold_line  = waiting[subch][index];
+            hold_id    = slots[hold_port][line_slot[subch][hold_line]].id;
+          end
+        end
+      end
       if (waiting[subch].size() > 0 && chance(return_percent)) begin
         int unsigned pick;
         pick = $urandom_range(waiting[subch].size() - 1);
-        be_ret_valid[subch] = 1'b1;
-        be_ret[subch].tag = {subch[0], rob_line_t'(waiting[subch][pick])};
-        be_ret[subch].data = random_line();
-        be_ret[subch].error = chance(error_percent);
-        waiting[subch].delete(pick);
+        if (!(hold_active && hold_set && subch == hold_subch && waiting[subch][pick] == hold_line))
+        begin
+          be_ret_valid[subch] = 1'b1;
+          be_ret[subch].tag   = {subch[0], rob_line_t'(waiting[subch][pick])};
+          be_ret[subch].data  = random_line();
+          be_ret[subch].error = chance(error_percent);
+          waiting[subch].delete(pick);
+        end
       end
 
       fwd_valid[subch] = 1'b0;
@@ -478,15 +504,11 @@ module lmf_rob_tb #(
       if (ring_push[port]) begin
         int unsigned slot;
         slot = ring_next_slot[port];
-        if (ring_next_slot[port] !== expected_next[port]) begin
-          fail($sformatf(
-               "port %0d ring_next_slot %0d, expected %0d",
-               port,
-               ring_next_slot[port],
-               expected_next[port]
-               ));
+        foreach (order[port][index]) begin
+          if (order[port][index] == slot) begin
+            fail($sformatf("port %0d ring_next_slot %0d is still in use", port, slot));
+          end
         end
-        expected_next[port] = expected_next[port] + 1'b1;
         slots[port][slot].id = ring_slot[port].id;
         slots[port][slot].beats = ring_slot[port].beats;
         slots[port][slot].last = ring_slot[port].last;
@@ -601,6 +623,9 @@ module lmf_rob_tb #(
     measured_lines   = 0;
     measured_returns = 0;
     measuring        = 1'b0;
+    hold_active      = 1'b0;
+    hold_set         = 1'b0;
+    hold_port        = 0;
 
     // Random traffic with errors, forwards, coherent reads and R stalls
     push_percent     = 70;
@@ -667,6 +692,25 @@ module lmf_rob_tb #(
       fail($sformatf("throughput %0.3f below %0.2f", throughput, ThroughputTarget));
     end
     drain("throughput");
+
+    // Hold one line of port 0 while its other IDs keep flowing
+    push_percent = 100;
+    reset_dut();
+    hold_active   = 1'b1;
+    hold_released = 0;
+    $display("lmf_rob_tb: one line of port %0d held for %0d cycles", hold_port, HoldCycles);
+    repeat (HoldCycles) run_cycle();
+    $display("lmf_rob_tb: port %0d released %0d lines meanwhile (at least %0d expected)",
+             hold_port, hold_released, HoldReleasedMin);
+    if (!hold_set) begin
+      fail("no line of the held port was ever admitted");
+    end
+    if (hold_released < HoldReleasedMin) begin
+      fail($sformatf("port %0d released %0d lines while one was held", hold_port, hold_released));
+    end
+    hold_active = 1'b0;
+    hold_set    = 1'b0;
+    drain("hold");
 
     if (errors == 0) begin
       $display("lmf_rob_tb: PASS");
