@@ -1,21 +1,30 @@
 -- Credit, reserve and buffer loops
 
 const
+  CohEn: true;
+
   NumPorts: 2;
   NumSubch: 2;
   ReadSlots: 2;
   WriteSlots: 1;
 
   PoolSize: 3;
-  ReserveCoh: 1;
+  ReserveCoh: CohEn ? 1 : 0;
   ReserveRead: 1;
   ReserveWrite: 0;
-  SharedSize: 1;
+  SharedSize: PoolSize - ReserveCoh - ReserveRead - ReserveWrite;
   AlphaWrite: 1;
+
+  RobBankLines: 3;
+  RobCohLines: CohEn ? 1 : 0;
+  RobAxiLines: RobBankLines - RobCohLines;
+  RobReserve: 1;
+  RobCap: 2;
+  RobShared: RobAxiLines - NumPorts * RobReserve;
 
   BeCredits: 1;
   PortBudget: 3;
-  CohBudget: 1;
+  CohBudget: CohEn ? 1 : 0;
 
 type
   Port: scalarset(NumPorts);
@@ -26,6 +35,7 @@ type
   WriteCount: 0..WriteSlots;
   PoolCount: 0..PoolSize;
   CreditCount: 0..BeCredits;
+  RobCount: 0..RobBankLines;
 
   ClassKind: enum {ClassCoh, ClassRead, ClassWrite};
 
@@ -59,7 +69,7 @@ type
 
   BackEnd: record
     credits: CreditCount;
-    port_read_inflight: array [Port] of boolean;
+    port_reads_inflight: array [Port] of CreditCount;
     coh_read_inflight: boolean;
     writes_inflight: CreditCount;
   end;
@@ -135,13 +145,54 @@ begin
   return coh[s].phase = CohQueued;
 end;
 
--- ROB line of a port in a bank, held from admission to release
-function rob_line_busy(s: Subch; p: Port): boolean;
+-- ROB lines of a port in a half, held from admission to release
+function rob_lines_held(s: Subch; p: Port): RobCount;
+var count: RobCount;
 begin
-  return exists i: ReadIndex do
-    i < ports[p].read_count & ports[p].reads[i].subch = s
-    & ports[p].reads[i].phase != ReadQueued
-  endexists;
+  count := 0;
+  for i: ReadIndex do
+    if i < ports[p].read_count & ports[p].reads[i].subch = s
+       & ports[p].reads[i].phase != ReadQueued then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+function rob_shared_used(s: Subch): RobCount;
+var used: RobCount;
+begin
+  used := 0;
+  for p: Port do
+    if rob_lines_held(s, p) > RobReserve then
+      used := used + rob_lines_held(s, p) - RobReserve;
+    endif;
+  endfor;
+  return used;
+end;
+
+function rob_axi_held(s: Subch): RobCount;
+var count: RobCount;
+begin
+  count := 0;
+  for p: Port do count := count + rob_lines_held(s, p); endfor;
+  return count;
+end;
+
+function rob_coh_held(s: Subch): RobCount;
+begin
+  if (coh[s].phase = CohAdmitted | coh[s].phase = CohIssued) & !coh[s].write then
+    return 1;
+  endif;
+  return 0;
+end;
+
+-- Own reserve first, then the shared part, never past the cap
+function rob_admissible(s: Subch; p: Port): boolean;
+var held: RobCount;
+begin
+  held := rob_lines_held(s, p);
+  return held < RobCap & (held < RobReserve | rob_shared_used(s) < RobShared);
 end;
 
 -- Head of the port's read queue for a subchannel
@@ -168,7 +219,7 @@ begin
   count := back_end[s].credits + back_end[s].writes_inflight;
   if back_end[s].coh_read_inflight then count := count + 1; endif;
   for p: Port do
-    if back_end[s].port_read_inflight[p] then count := count + 1; endif;
+    count := count + back_end[s].port_reads_inflight[p];
   endfor;
   return count;
 end;
@@ -222,7 +273,7 @@ begin
     undefine coh[s].write;
     complete_writes[s] := 0;
     back_end[s].credits := BeCredits;
-    for p: Port do back_end[s].port_read_inflight[p] := false; endfor;
+    for p: Port do back_end[s].port_reads_inflight[p] := 0; endfor;
     back_end[s].coh_read_inflight := false;
     back_end[s].writes_inflight := 0;
   endfor;
@@ -302,7 +353,7 @@ ruleset s: Subch do
   ruleset p: Port; i: ReadIndex do
     rule "admit read"
       !coh_waiting(s) & read_head(p, s, i) & admissible(s, ClassRead)
-      & !rob_line_busy(s, p)
+      & rob_admissible(s, p)
     ==>
     begin
       ports[p].reads[i].phase := ReadAdmitted;
@@ -344,8 +395,7 @@ ruleset s: Subch do
     ==>
     begin
       back_end_take(s);
-      assert !back_end[s].port_read_inflight[p] "ROB tag issued twice";
-      back_end[s].port_read_inflight[p] := true;
+      back_end[s].port_reads_inflight[p] := back_end[s].port_reads_inflight[p] + 1;
       ports[p].reads[i].phase := ReadIssued;
     end;
   endruleset;
@@ -385,24 +435,16 @@ ruleset s: Subch do
     undefine coh[s].write;
   end;
 
-  ruleset p: Port do
+  ruleset p: Port; i: ReadIndex do
     rule "back end returns read"
-      back_end[s].port_read_inflight[p]
+      i < ports[p].read_count & ports[p].reads[i].subch = s
+      & ports[p].reads[i].phase = ReadIssued
     ==>
-    var found: boolean;
     begin
-      back_end[s].port_read_inflight[p] := false;
+      assert back_end[s].port_reads_inflight[p] > 0 "read return not expected";
+      back_end[s].port_reads_inflight[p] := back_end[s].port_reads_inflight[p] - 1;
       back_end_give(s);
-      found := false;
-      for i: ReadIndex do
-        if i < ports[p].read_count & ports[p].reads[i].subch = s
-           & ports[p].reads[i].phase = ReadIssued then
-          if found then error "two reads own one ROB line"; endif;
-          ports[p].reads[i].phase := ReadReturned;
-          found := true;
-        endif;
-      endfor;
-      if !found then error "read return not expected"; endif;
+      ports[p].reads[i].phase := ReadReturned;
     end;
   endruleset;
 endruleset;
@@ -419,6 +461,17 @@ invariant "pool never over-full"
 invariant "back-end credits conserved"
   forall s: Subch do credits_held(s) = BeCredits endforall;
 
+invariant "AXI ROB lines within the half"
+  forall s: Subch do rob_axi_held(s) <= RobAxiLines endforall;
+
+invariant "port within its ROB cap"
+  forall s: Subch do forall p: Port do rob_lines_held(s, p) <= RobCap endforall endforall;
+
+invariant "coherent read finds a ROB line"
+  forall s: Subch do
+    coh[s].phase != CohQueued | coh[s].write | rob_coh_held(s) < RobCohLines
+  endforall;
+
 -- Finished once every request has been answered. With budgets spent, any
 -- other state without an enabled rule is a deadlock.
 rule "finished"
@@ -431,13 +484,19 @@ rule "finished"
 begin
 end;
 
-cover "write buffer full of writes"
-  exists s: Subch do occupancy(s, ClassWrite) = ReserveWrite + SharedSize endexists;
+cover "writes hold every entry their class may take"
+  exists s: Subch do occupancy(s, ClassWrite) > ReserveWrite & !admissible(s, ClassWrite) endexists;
 
-cover "ROB bank full"
-  exists s: Subch do
-    (forall p: Port do rob_line_busy(s, p) endforall) & coh[s].phase = CohIssued
-  endexists;
+cover "ROB half full of AXI lines"
+  exists s: Subch do rob_axi_held(s) = RobAxiLines endexists;
+
+-- Reached in the min build only, where a half has a shared line
+--min cover "port in the shared part of a half"
+--min   exists s: Subch do exists p: Port do rob_lines_held(s, p) > RobReserve endexists endexists;
+
+-- Reached in the default build only
+cover "coherent read holding its ROB line"
+  exists s: Subch do rob_coh_held(s) = 1 & coh[s].phase = CohIssued endexists;
 
 cover "copy write waiting for its reads"
   exists p: Port do
