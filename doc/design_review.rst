@@ -131,3 +131,66 @@ Second review
        back a port that has used its share while another has work waiting.
      - Not yet in the suite: a top-level test of 3:1 shares over both
        subchannels is still to be written
+
+Review of the ROB reserves and the class allowance
+--------------------------------------------------
+
+This review read the per-port ROB reserves and caps, the class allowance
+computed a cycle ahead and the ROB ring that frees its slots out of order. Its
+report was cut off after the fifth fault, so the table holds those five. The
+credit model counts neither bank entries nor ring slots, and its cap already
+equals the reserve plus the shared part, so none of these faults changes a
+model run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Port 0 is a copy engine that sends the W data of write i only after the
+       R data of read i. It sends 16 single-line writes to rows 1 to 16 of one
+       bank, then the 16 reads. The writes fill the bank's AXI count, no write
+       can be picked without its data, and every read is refused by the bank
+       cap, so the port hangs. A cap of 4 needs only four writes.
+     - critical
+     - AXI reads and AXI writes are counted and capped apart in each bank,
+       each against ``bank_queue_max``. The AXI work ahead of a coherent request
+       in one bank is then at most twice ``bank_queue_max``.
+     - ``bank_cap_copy`` in both builds, with ``bank_queue_max`` of 16 and 4
+   * - A line is held for at least L + 5 cycles (45 at L = 40), so port 0 needs
+       about 34 lines of a half to take 75 % of its picks. A reset cap of 24
+       gives it about 0.53 lines per cycle. The share hold also counted a head
+       refused by its cap as waiting, which held the lighter port back behind
+       it and left admission slots empty.
+     - major
+     - The reset cap is the port's reserve plus the shared part (40 lines, 56
+       in the min build). A head refused by the class rule, the ROB line rule,
+       the bank cap or an empty token bucket does not count as waiting for the
+       share hold.
+     - ``bw_share`` (75/25 within 3 points)
+   * - Port 0's slot 5, bound to line 10, is released, and both are freed. Slot
+       5 is pushed again for a read that waits at admission while line 10 goes
+       to a read of port 1. Port 1's return to line 10 matches the stale value
+       of slot 5, port 0's master gets port 1's data, and line 10 is freed
+       twice.
+     - critical
+     - Each slot has a bound bit, set at the bind edge and cleared at the push,
+       and only bound slots are compared with a written line. Assertions check
+       that a slot with a line is never ready while unbound and that a ROB line
+       is never freed while free.
+     - ROB unit bench, reused-slot case (``make unit``); ``rob_slow_line``
+   * - Port 0 ID 3's last slot is released at the edge where a new ID-3 line is
+       pushed behind it. A kept link makes the new slot wait for a release that
+       has already happened, or, once the released slot is reused by a younger
+       ID-3 line, makes the two slots wait for each other.
+     - critical
+     - A slot pushed at the edge where its ID's last slot is released has no
+       predecessor. An assertion checks it.
+     - ROB unit bench, push-at-release case (``make unit``)
+   * - A coherent merge sets and clears ``merge_pending`` at the same edge.
+     - critical
+     - Settled in the pick pipeline, which owns ``merge_pending``.
+     - Covered there

@@ -394,9 +394,16 @@ shared part, an AXI read of port p may take a line of the half when
 * h_p < ``rob_reserve[p]`` or the sum of v_q over the three ports is below
   S_rob.
 
-A line freed in the admission cycle can be counted as free. An AXI request is
-not admitted while its bank already holds ``bank_queue_max`` (reset 16) AXI
-entries of the subchannel.
+A line freed in the admission cycle can be counted as free. The reset cap of
+every port is its reserve plus the shared part, so the cap does not bind until
+you lower it.
+
+AXI reads and AXI writes are counted apart in each bank. An AXI read is not
+admitted while its bank already holds ``bank_queue_max`` (reset 16) AXI reads
+of the subchannel, and an AXI write is not admitted while its bank holds
+``bank_queue_max`` AXI writes. Writes that wait for W data therefore never keep
+a read out of their bank. The AXI work ahead of a coherent request in one bank
+is at most 2 x ``bank_queue_max`` entries.
 
 Arbitration
 ~~~~~~~~~~~
@@ -410,8 +417,11 @@ free entry) does not take the slot from one that can.
 With QoS, each AXI port has one share account for both subchannels, filled in
 proportion to its weight. A port that has used its share is held back while a
 port of higher weight has a request waiting and is still under its own share,
-even if an admission slot then stays empty. With equal weights no port is ever
-held. Each port also has a token bucket (rate in 1/256 line per cycle and a
+even if an admission slot then stays empty. A port has a request waiting only
+while one of its heads could be admitted now but for the share. A head refused
+by the class rule, the ROB line rule, the bank cap or an empty token bucket,
+or one that finds no free entry or ROB line, does not count. With equal
+weights no port is ever held. Each port also has a token bucket (rate in 1/256 line per cycle and a
 burst size, rate 0 turns it off), and a port whose bucket is empty is not
 admitted. Every pool entry has a latency timer on a prescaled tick, and an
 entry turns urgent when its class's limit is reached (limit 0 turns it off).

@@ -137,6 +137,17 @@ ROB
   owner table lies between a back-end return and the ring and no cycle is
   added.
 
+  A slot is busy from its push but holds a line only from its bind edge, and a
+  reused slot still holds the line of its last occupant until then. Each slot
+  therefore has a bound bit, set at the bind edge and cleared at the push, and
+  only bound slots take part in the compare. Without it a slot reused while
+  its old line serves another port would take that port's data.
+
+  A slot pushed at the edge where the last slot of its ID is released has no
+  predecessor and starts with its predecessor done. The released slot keeps no
+  link to it, because the slot can be reused at once and a link would make two
+  slots wait for each other.
+
 Class allowance
   Admission keeps one allowance flop per class, loaded at every edge. In each
   cycle it evaluates the class rule four times from the registered class

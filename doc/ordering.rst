@@ -126,6 +126,11 @@ could close into a deadlock. They stay live because of these rules:
   the reserves fit in the AXI lines of the half. Other ports take only their
   own reserves and the shared part, so a port that holds no line in a half can
   always take one there.
+* AXI reads and AXI writes are capped apart in each bank. Writes that wait for
+  W data can fill only the write count of their bank, and the reads that a
+  copy engine waits on before it sends that W data still reach the bank. With
+  one count for both, ``bank_queue_max`` such writes to one bank keep every
+  read of that bank out, and the W data never comes.
 * The coherent reserve in the pool and in the ROB covers every coherent
   credit, so a coherent request always finds an entry.
 * A write's W data is taken only once the write is admitted, and a port's
@@ -227,3 +232,12 @@ per-request watchdog and the reference model checking the data.
        admitted
      - Reserve 0 is refused by configuration. With reserves of 1 each older
        read takes its reserved line, and every read is answered in ID order
+   * - Reads and writes capped apart in each bank
+     - Port 0 is a copy engine and sends the W data of each write only once
+       the R data of its read has arrived. It sends ``bank_queue_max``
+       single-line writes to distinct rows of one bank, then one read of each
+       row of that bank, with the reset ``bank_queue_max`` of 16 and again
+       with 4
+     - The writes fill the bank's count, every read is refused by the bank
+       cap, and no W data is ever sent
+     - Every read is admitted and answered, and then every write completes

@@ -72,10 +72,10 @@ Offset       Name                Access  Reset                  Contents
                                          0x04040400
 0x144        ADM_ALPHA           P       0x00000100             Class alpha exponents
 0x148        ADM_ROB_RESERVE     P       0x00040404             Reserved ROB lines per port
-0x14C        ADM_BANK_QUEUE      P       0x00000010             AXI entries per bank
+0x14C        ADM_BANK_QUEUE      P       0x00000010             AXI reads and writes per bank
 0x150        ADM_WEIGHT          P       0x00010101             Arbitration weight per port
-0x154        ADM_ROB_CAP         P       0x00181818 /           ROB lines per port at most
-                                         0x00202020
+0x154        ADM_ROB_CAP         P       0x00282828 /           ROB lines per port at most
+                                         0x00383838
 0x160        SCH_WATERMARK       P       0x00080820             Write-mode watermarks and batch
 0x164        SCH_TIMEOUT         P       0x02000080             Mode timeout and wait limit
 0x168        SCH_BANK            P       0x00001004             Bank gap and starvation
@@ -163,8 +163,8 @@ ADM_ROB_RESERVE   6:0    PORT0, 1, 2       ROB lines of each half kept for the p
                                            lane)
 ADM_ROB_CAP       6:0    PORT0, 1, 2       ROB lines that the port may hold in each half
                                            (one per lane)
-ADM_BANK_QUEUE    5:0    MAX               AXI admission to a bank stops while the bank holds
-                                           this many AXI entries
+ADM_BANK_QUEUE    5:0    MAX               AXI reads (writes) to a bank are refused while the
+                                           bank holds this many AXI reads (writes)
 ADM_WEIGHT        3:0    PORT0, 1, 2       Weight of the port in admission arbitration
                                            (one per lane)
 SCH_WATERMARK     6:0    WRITE_HIGH        Pending writes that start write mode
@@ -296,8 +296,9 @@ are kept for coherent reads. A ROB reserve of at least one line in each half,
 with reserves that fit in the AXI lines, lets the oldest waiting read of every
 port take a line, so the ports cannot deadlock one another through the ROB. A
 cap below the reserve would leave reserved lines that the port can never use.
-At reset each port keeps 4 lines of each half and may hold half of the AXI
-lines. The read reserves keep writes that wait for W data from taking every
+At reset each port keeps 4 lines of each half, and its cap is its reserve
+plus the shared part (40 lines, 56 in the min build), which leaves a port of
+high weight free to take the lines that its share needs. The read reserves keep writes that wait for W data from taking every
 entry that the reads supplying that data would need; without them a copy
 engine can deadlock the pool.
 
