@@ -38,8 +38,9 @@ module lmf_admit
     output lookup_t        lookup,
     input  lookup_result_t lookup_result,
 
-    // Per-bank AXI cap
-    input logic [NumBanks-1:0] bank_axi_full,
+    // Per-bank AXI caps
+    input logic [NumBanks-1:0] bank_read_full,
+    input logic [NumBanks-1:0] bank_write_full,
 
     // Frees
     // Only the entry of a pick is needed to free it.
@@ -141,9 +142,9 @@ module lmf_admit
       read_ready[port] = rd_req_valid[port] && port_eligible[port] && entry_available &&
           class_allowed[rd_req[port].cls] && rob_line_available &&
           rob_port_room[port] &&
-          !bank_axi_full[bank_of(rd_req[port].dram)];
+          !bank_read_full[bank_of(rd_req[port].dram)];
       write_ready[port] = wr_req_valid[port] && port_eligible[port] && entry_available &&
-          class_allowed[wr_req[port].cls] && !bank_axi_full[bank_of(wr_req[port].dram)];
+          class_allowed[wr_req[port].cls] && !bank_write_full[bank_of(wr_req[port].dram)];
     end
   end
 

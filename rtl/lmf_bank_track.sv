@@ -33,7 +33,8 @@ module lmf_bank_track
     // State per entry and per bank
     output logic [PoolEntries-1:0] entry_row_hit,
     output logic [PoolEntries-1:0] entry_bank_ready,
-    output logic [   NumBanks-1:0] bank_axi_full,
+    output logic [   NumBanks-1:0] bank_read_full,
+    output logic [   NumBanks-1:0] bank_write_full,
     output logic                   pick_last_to_bank
 );
 
@@ -42,21 +43,23 @@ module lmf_bank_track
 
   // Bank shadow
   logic  [   NumBanks-1:0]                 row_open;
-  row_t                                    open_row       [   NumBanks];
+  row_t                                    open_row         [   NumBanks];
   logic  [   NumBanks-1:0][ BusyWidth-1:0] ready_count;
   logic  [   NumBanks-1:0]                 bank_ready;
 
   // Entry state
   logic  [PoolEntries-1:0]                 entry_valid;
   logic  [PoolEntries-1:0]                 entry_axi;
-  bank_t                                   entry_bank     [PoolEntries];
-  row_t                                    entry_row      [PoolEntries];
+  logic  [PoolEntries-1:0]                 entry_write;
+  bank_t                                   entry_bank       [PoolEntries];
+  row_t                                    entry_row        [PoolEntries];
   logic  [PoolEntries-1:0]                 row_hit;
   logic  [PoolEntries-1:0]                 entry_last;
 
   // Bank counts
   logic  [   NumBanks-1:0][CountWidth-1:0] bank_count;
-  logic  [   NumBanks-1:0][CountWidth-1:0] bank_axi_count;
+  logic  [   NumBanks-1:0][CountWidth-1:0] bank_read_count;
+  logic  [   NumBanks-1:0][CountWidth-1:0] bank_write_count;
   logic  [   NumBanks-1:0]                 alloc_to_bank;
   logic  [   NumBanks-1:0]                 pick_from_bank;
   logic  [   NumBanks-1:0]                 bank_single;
@@ -66,20 +69,24 @@ module lmf_bank_track
   bank_t                                   pick_bank;
   logic                                    alloc_take;
   logic                                    alloc_axi;
+  logic                                    alloc_write;
   logic                                    alloc_hit_now;
   logic                                    alloc_hit_next;
   logic                                    pick_axi;
+  logic                                    pick_write;
   logic                                    pick_mark;
 
   assign event_bank = {be_evt.rank, be_evt.bank_group, be_evt.bank};
   assign alloc_bank = bank_of(alloc.req.dram);
   assign alloc_take = alloc.valid && !alloc.merged;
-  assign alloc_axi  = alloc.req.source != SourceCoh;
-  assign pick_bank  = entry_bank[pick_now.entry];
-  assign pick_axi   = entry_axi[pick_now.entry];
+  assign alloc_axi = alloc.req.source != SourceCoh;
+  assign alloc_write = alloc.req.write;
+  assign pick_bank = entry_bank[pick_now.entry];
+  assign pick_axi = entry_axi[pick_now.entry];
+  assign pick_write = entry_write[pick_now.entry];
 
   // Forwarded reads are served from the write buffer and leave the bank alone.
-  assign pick_mark  = pick_now.valid && !pick_now.forwarded;
+  assign pick_mark = pick_now.valid && !pick_now.forwarded;
 
   // Decode the bank of each change
   always_comb begin
@@ -139,6 +146,7 @@ module lmf_bank_track
     if (!rst_n) begin
       entry_valid <= '0;
       entry_axi   <= '0;
+      entry_write <= '0;
       row_hit     <= '0;
       for (int entry = 0; entry < PoolEntries; entry++) entry_bank[entry] <= '0;
     end else begin
@@ -146,6 +154,7 @@ module lmf_bank_track
         if (alloc_take && (alloc.entry == entry_t'(entry))) begin
           entry_valid[entry] <= 1'b1;
           entry_axi[entry]   <= alloc_axi;
+          entry_write[entry] <= alloc_write;
           entry_bank[entry]  <= alloc_bank;
           row_hit[entry]     <= alloc_hit_next;
         end else begin
@@ -165,29 +174,39 @@ module lmf_bank_track
   // Count entries per bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_count     <= '0;
-      bank_axi_count <= '0;
+      bank_count       <= '0;
+      bank_read_count  <= '0;
+      bank_write_count <= '0;
     end else begin
       for (int bank = 0; bank < NumBanks; bank++) begin
         bank_count[bank] <= bank_count[bank] + CountWidth'(alloc_to_bank[bank]) -
             CountWidth'(pick_from_bank[bank]);
-        bank_axi_count[bank] <= bank_axi_count[bank] +
-            CountWidth'(alloc_to_bank[bank] && alloc_axi) -
-            CountWidth'(pick_from_bank[bank] && pick_axi);
+        bank_read_count[bank] <= bank_read_count[bank] +
+            CountWidth'(alloc_to_bank[bank] && alloc_axi && !alloc_write) -
+            CountWidth'(pick_from_bank[bank] && pick_axi && !pick_write);
+        bank_write_count[bank] <= bank_write_count[bank] +
+            CountWidth'(alloc_to_bank[bank] && alloc_axi && alloc_write) -
+            CountWidth'(pick_from_bank[bank] && pick_axi && pick_write);
       end
     end
   end
 
   // Flag full banks and single entries
   // The entry in alloc is counted here already, so that the admission in the cycle after
-  // it sees the bank's true count.
+  // it sees the bank's true count. Reads and writes are capped apart, so writes that wait
+  // for their data never keep out the reads that bring it.
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
-      logic [CountWidth-1:0] axi_count_now;
+      logic [CountWidth-1:0] read_count_now;
+      logic [CountWidth-1:0] write_count_now;
       logic [CountWidth-1:0] count_now;
-      axi_count_now = bank_axi_count[bank] + CountWidth'(alloc_to_bank[bank] && alloc_axi);
+      read_count_now = bank_read_count[bank] +
+          CountWidth'(alloc_to_bank[bank] && alloc_axi && !alloc_write);
+      write_count_now = bank_write_count[bank] +
+          CountWidth'(alloc_to_bank[bank] && alloc_axi && alloc_write);
       count_now = bank_count[bank] + CountWidth'(alloc_to_bank[bank]);
-      bank_axi_full[bank] = axi_count_now >= CountWidth'(bank_queue_max);
+      bank_read_full[bank] = read_count_now >= CountWidth'(bank_queue_max);
+      bank_write_full[bank] = write_count_now >= CountWidth'(bank_queue_max);
       bank_single[bank] = count_now == CountWidth'(1);
     end
   end
@@ -238,7 +257,8 @@ module lmf_bank_track
 
   a_pick_bank_axi_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pick_now.valid && pick_axi) |-> (bank_axi_count[pick_bank] != '0))
+    (pick_now.valid && pick_axi) |->
+        ((pick_write ? bank_write_count[pick_bank] : bank_read_count[pick_bank]) != '0))
   else $error("pick of entry %0d names bank %0d with no AXI entries", pick_now.entry, pick_bank);
 
   a_pick_bank_matches :
@@ -254,7 +274,7 @@ module lmf_bank_track
     a_count_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
       (bank_count[bank] <= CountWidth'(PoolEntries)) &&
-      (bank_axi_count[bank] <= bank_count[bank]))
+      (bank_read_count[bank] + bank_write_count[bank] <= bank_count[bank]))
     else $error("bank %0d count out of range", bank);
   end
 

@@ -67,7 +67,8 @@ module lmf_subch
   lookup_t                          lookup;
   lookup_result_t                   lookup_result;
   pick_t                            pick_now;
-  logic           [   NumBanks-1:0] bank_axi_full;
+  logic           [   NumBanks-1:0] bank_read_full;
+  logic           [   NumBanks-1:0] bank_write_full;
   logic                             pool_empty;
   logic                             sched_empty;
   logic                             pick_last_to_bank;
@@ -111,7 +112,8 @@ module lmf_subch
       .coh_req_pop(coh_req_pop),
       .lookup(lookup),
       .lookup_result(lookup_result),
-      .bank_axi_full(bank_axi_full),
+      .bank_read_full(bank_read_full),
+      .bank_write_full(bank_write_full),
       .pick_now(pick_now),
       .rob_free_valid(rob_free_valid),
       .rob_free_line(rob_free_line),
@@ -184,7 +186,8 @@ module lmf_subch
       .pick(pick),
       .entry_row_hit(entry_row_hit),
       .entry_bank_ready(entry_bank_ready),
-      .bank_axi_full(bank_axi_full),
+      .bank_read_full(bank_read_full),
+      .bank_write_full(bank_write_full),
       .pick_last_to_bank(pick_last_to_bank)
   );
 
