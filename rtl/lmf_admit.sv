@@ -19,9 +19,10 @@ module lmf_admit
 
     // The bank queue cap is applied in bank tracking.
     /* verilator lint_off UNUSEDSIGNAL */
-    input admit_regs_t                   admit_regs,
+    input  admit_regs_t                   admit_regs,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [NumAxiPorts-1:0] port_eligible,
+    input  logic        [NumAxiPorts-1:0] port_eligible,
+    output logic        [NumAxiPorts-1:0] port_admissible,
 
     // Queue heads
     input  logic      [NumAxiPorts-1:0] rd_req_valid,
@@ -57,6 +58,9 @@ module lmf_admit
 );
 
   localparam int unsigned CountWidth = 7;
+  localparam int unsigned SumWidth = 9;
+  localparam int unsigned RobAxiLines = Cfg.coh_en ?
+      RobBankLines - int'(Cfg.coh_credits) : RobBankLines;
 
   // Pool and ROB state
   logic      [ PoolEntries-1:0]                 entry_free;
@@ -66,6 +70,11 @@ module lmf_admit
   source_t                                      rob_line_owner     [RobBankLines];
   logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_count;
   logic      [ NumAxiPorts-1:0][           1:0] rob_port_released;
+  logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_held;
+  logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_excess;
+  logic      [    SumWidth-1:0]                 rob_reserve_sum;
+  logic      [    SumWidth-1:0]                 rob_shared_lines;
+  logic      [    SumWidth-1:0]                 rob_shared_used;
   logic      [ NumAxiPorts-1:0]                 rob_port_room;
 
   // Admission cycle
@@ -74,6 +83,8 @@ module lmf_admit
   rob_line_t                                    free_rob_line;
   logic                                         entry_available;
   logic                                         rob_line_available;
+  logic      [ NumAxiPorts-1:0]                 read_admissible;
+  logic      [ NumAxiPorts-1:0]                 write_admissible;
   logic      [ NumAxiPorts-1:0]                 read_ready;
   logic      [ NumAxiPorts-1:0]                 write_ready;
   logic                                         coh_ready;
@@ -87,31 +98,46 @@ module lmf_admit
   logic                                         take_entry;
   logic                                         take_rob_line;
 
-  // Class allowance from the occupancy registers
+  // Register the class allowance for the next cycle
   lmf_admit_class u_class (
-      .reserve  (admit_regs.reserve),
-      .alpha_exp(admit_regs.alpha_exp),
-      .occupancy(occupancy),
-      .allowed  (class_allowed)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reserve     (admit_regs.reserve),
+      .alpha_exp   (admit_regs.alpha_exp),
+      .occupancy   (occupancy),
+      .commit      (commit),
+      .commit_class(winner_req.cls),
+      .allowed     (class_allowed)
   );
 
-  // Pick the lowest free entry and ROB line
-  always_comb begin
-    free_entry = '0;
-    for (int entry = PoolEntries - 1; entry >= 0; entry--) begin
-      if (entry_free[entry]) free_entry = entry_t'(entry);
-    end
-  end
+  // Pool and ROB line free lists
+  lmf_free_list #(
+      .Entries(PoolEntries),
+      .Frees  (1)
+  ) u_entry_list (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(take_entry),
+      .alloc_item (free_entry),
+      .available  (entry_available),
+      .free_valid (pick_now.valid),
+      .free_item  (pick_now.entry),
+      .free_map   (entry_free)
+  );
 
-  always_comb begin
-    free_rob_line = '0;
-    for (int line = RobBankLines - 1; line >= 0; line--) begin
-      if (rob_line_free[line]) free_rob_line = rob_line_t'(line);
-    end
-  end
-
-  assign entry_available    = |entry_free;
-  assign rob_line_available = |rob_line_free;
+  lmf_free_list #(
+      .Entries(RobBankLines),
+      .Frees  (2)
+  ) u_rob_line_list (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(take_rob_line),
+      .alloc_item (free_rob_line),
+      .available  (rob_line_available),
+      .free_valid (rob_free_valid),
+      .free_item  (rob_free_line),
+      .free_map   (rob_line_free)
+  );
 
   // Count the lines each port frees this cycle
   always_comb begin
@@ -125,28 +151,48 @@ module lmf_admit
     end
   end
 
-  // Let a port at its limit reuse a line that it frees in this cycle, so the
-  // free loop is one cycle shorter. The frees come from flops in the ROB, so
-  // this term is no deeper than the bank cap lookup beside it.
+  // Size the shared ROB lines
   always_comb begin
+    rob_reserve_sum = '0;
     for (int port = 0; port < NumAxiPorts; port++) begin
-      rob_port_room[port] = (rob_port_count[port] < admit_regs.rob_limit[port]) ||
-          ((rob_port_count[port] == admit_regs.rob_limit[port]) &&
-           (rob_port_released[port] != 2'd0));
+      rob_reserve_sum = rob_reserve_sum + SumWidth'(admit_regs.rob_reserve[port]);
+    end
+    rob_shared_lines = (rob_reserve_sum < SumWidth'(RobAxiLines)) ?
+        SumWidth'(RobAxiLines) - rob_reserve_sum : '0;
+  end
+
+  // Apply the reserve, shared part and cap to each port
+  // Lines freed in this cycle already count as free, so a port at its reserve or cap is
+  // admitted in the cycle it frees a line. The frees come from flops in the ROB.
+  always_comb begin
+    rob_shared_used = '0;
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rob_port_held[port] = rob_port_count[port] - CountWidth'(rob_port_released[port]);
+      rob_port_excess[port] = (rob_port_held[port] > admit_regs.rob_reserve[port]) ?
+          rob_port_held[port] - admit_regs.rob_reserve[port] : '0;
+      rob_shared_used = rob_shared_used + SumWidth'(rob_port_excess[port]);
+    end
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rob_port_room[port] = (rob_port_held[port] < admit_regs.rob_cap[port]) &&
+          ((rob_port_held[port] < admit_regs.rob_reserve[port]) ||
+           (rob_shared_used < rob_shared_lines));
     end
   end
 
-  // Qualify every head
+  // Qualify every head, first without the QoS hold
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
-      read_ready[port] = rd_req_valid[port] && port_eligible[port] && entry_available &&
-          class_allowed[rd_req[port].cls] && rob_line_available &&
-          rob_port_room[port] &&
+      read_admissible[port] = rd_req_valid[port] && entry_available &&
+          class_allowed[rd_req[port].cls] && rob_line_available && rob_port_room[port] &&
           !bank_read_full[bank_of(rd_req[port].dram)];
-      write_ready[port] = wr_req_valid[port] && port_eligible[port] && entry_available &&
+      write_admissible[port] = wr_req_valid[port] && entry_available &&
           class_allowed[wr_req[port].cls] && !bank_write_full[bank_of(wr_req[port].dram)];
     end
   end
+
+  assign read_ready = read_admissible & port_eligible;
+  assign write_ready = write_admissible & port_eligible;
+  assign port_admissible = read_admissible | write_admissible;
 
   assign coh_ready = Cfg.coh_en && coh_req_valid && entry_available &&
       class_allowed[coh_req.cls] && (coh_req.write || rob_line_available);
@@ -203,19 +249,11 @@ module lmf_admit
   assign take_entry    = commit && !merged;
   assign take_rob_line = commit && !winner_req.write;
 
-  // Update the pool free list and class counts
+  // Update the class counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_free <= '1;
-      occupancy  <= '0;
+      occupancy <= '0;
     end else begin
-      for (int entry = 0; entry < PoolEntries; entry++) begin
-        if (take_entry && (free_entry == entry_t'(entry))) begin
-          entry_free[entry] <= 1'b0;
-        end else if (pick_now.valid && (pick_now.entry == entry_t'(entry))) begin
-          entry_free[entry] <= 1'b1;
-        end
-      end
       for (int cls = 0; cls < NumClasses; cls++) begin
         logic increment;
         logic decrement;
@@ -234,20 +272,11 @@ module lmf_admit
     if (take_entry) entry_class[free_entry] <= winner_req.cls;
   end
 
-  // Update the ROB line free list and port counts
+  // Update the ROB port counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rob_line_free  <= '1;
       rob_port_count <= '0;
     end else begin
-      for (int line = 0; line < RobBankLines; line++) begin
-        if (take_rob_line && (free_rob_line == rob_line_t'(line))) begin
-          rob_line_free[line] <= 1'b0;
-        end else if ((rob_free_valid[0] && (rob_free_line[0] == rob_line_t'(line))) ||
-                     (rob_free_valid[1] && (rob_free_line[1] == rob_line_t'(line)))) begin
-          rob_line_free[line] <= 1'b1;
-        end
-      end
       for (int port = 0; port < NumAxiPorts; port++) begin
         logic taken;
         taken = take_rob_line && (winner_owner == source_t'(port));
@@ -316,15 +345,6 @@ module lmf_admit
     commit |-> (winner_req.write == ((wr_req_pop != '0) || (coh_req_pop && coh_req.write))))
   else $error("subchannel %0d head in the wrong queue for its direction", Subch);
 
-  a_alloc_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) take_entry |-> entry_free[free_entry])
-  else $error("subchannel %0d allocated entry %0d that is not free", Subch, free_entry);
-
-  a_free_busy_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pick_now.valid |-> !entry_free[pick_now.entry])
-  else $error("subchannel %0d freed entry %0d that is already free", Subch, pick_now.entry);
-
   a_merge_target :
   assert property (@(posedge clk) disable iff (!rst_n) merged |-> !entry_free[lookup_result.target])
   else $error("subchannel %0d merged into free entry %0d", Subch, lookup_result.target);
@@ -342,23 +362,26 @@ module lmf_admit
   assert property (@(posedge clk) disable iff (!rst_n) occupancy_total == entries_in_use)
   else $error("subchannel %0d class counts disagree with the free list", Subch);
 
-  a_rob_free_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (!rob_free_valid[0] || !rob_line_free[rob_free_line[0]]) &&
-    (!rob_free_valid[1] || !rob_line_free[rob_free_line[1]]))
-  else $error("subchannel %0d freed a ROB line that is already free", Subch);
-
-  a_rob_free_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (rob_free_valid == 2'b11) |-> (rob_free_line[0] != rob_free_line[1]))
-  else $error("subchannel %0d freed one ROB line twice in a cycle", Subch);
-
   for (genvar port = 0; port < NumAxiPorts; port++) begin : g_port_assert
-    a_rob_limit :
+    a_rob_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rob_port_count[port] <= admit_regs.rob_limit[port])
-    else $error("subchannel %0d port %0d is above its ROB limit", Subch, port);
+      rob_port_count[port] <= admit_regs.rob_cap[port])
+    else $error("subchannel %0d port %0d is above its ROB cap", Subch, port);
   end
+
+  a_rob_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_shared_used <= rob_shared_lines)
+  else
+    $error(
+        "subchannel %0d ports use %0d shared ROB lines of %0d",
+        Subch,
+        rob_shared_used,
+        rob_shared_lines
+    );
+
+  a_rob_axi_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_port_total <= RobAxiLines)
+  else $error("subchannel %0d ports hold %0d ROB lines", Subch, rob_port_total);
 
   a_rob_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rob_port_total <= rob_lines_in_use)

@@ -80,7 +80,6 @@ module lmf_csr
 
   localparam offset_t RegAdmitReserve = 12'h140;
   localparam offset_t RegAdmitAlpha = 12'h144;
-  localparam offset_t RegAdmitRobLimit = 12'h148;
   localparam offset_t RegAdmitBankQueue = 12'h14C;
   localparam offset_t RegAdmitWeight = 12'h150;
 
@@ -98,7 +97,7 @@ module lmf_csr
 
   // Identification
   localparam word_t IdValue = 32'h4C4D_4645;
-  localparam word_t VersionValue = 32'h0001_0000;
+  localparam word_t VersionValue = 32'h0002_0000;
 
   // Error status bits
   localparam int unsigned NumErrBits = 8;
@@ -121,8 +120,6 @@ module lmf_csr
 
   // Legal limits
   localparam int unsigned SumWidth = 9;
-  localparam int unsigned RobLimitMax = Cfg.coh_en ?
-      RobBankLines - int'(Cfg.coh_credits) : RobBankLines;
   localparam logic [2:0] AlphaExpIllegal = 3'b100;
 
   localparam map_regs_t MapReset = map_regs_default();
@@ -188,6 +185,49 @@ module lmf_csr
     return word;
   endfunction
 
+  // ROB reserves and caps
+  localparam offset_t RegAdmitRobReserve = 12'h148;
+  localparam offset_t RegAdmitRobCap = 12'h154;
+  localparam int unsigned RobAxiLines = Cfg.coh_en ?
+      RobBankLines - int'(Cfg.coh_credits) : RobBankLines;
+
+  // The ROB functions read only the reserve and cap fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic word_t rob_lines_read(admit_regs_t regs, offset_t offset);
+    /* verilator lint_on UNUSEDSIGNAL */
+    word_t word = '0;
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      if (offset == RegAdmitRobReserve) word[port*LaneWidth+:7] = regs.rob_reserve[port];
+      if (offset == RegAdmitRobCap) word[port*LaneWidth+:7] = regs.rob_cap[port];
+    end
+    return word;
+  endfunction
+
+  function automatic admit_regs_t rob_lines_write(admit_regs_t regs, offset_t offset, word_t word);
+    admit_regs_t next = regs;
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      if (offset == RegAdmitRobReserve) next.rob_reserve[port] = word[port*LaneWidth+:7];
+      if (offset == RegAdmitRobCap) next.rob_cap[port] = word[port*LaneWidth+:7];
+    end
+    return next;
+  endfunction
+
+  // A port with no reserved line can wait forever behind the other ports' lines.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic rob_lines_legal(admit_regs_t regs);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SumWidth-1:0] reserve_sum = '0;
+    logic legal = 1'b1;
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      reserve_sum += SumWidth'(regs.rob_reserve[port]);
+      if (regs.rob_reserve[port] == '0) legal = 1'b0;
+      if (regs.rob_cap[port] < regs.rob_reserve[port]) legal = 1'b0;
+      if (int'(regs.rob_cap[port]) > RobAxiLines) legal = 1'b0;
+    end
+    if (int'(reserve_sum) > RobAxiLines) legal = 1'b0;
+    return legal;
+  endfunction
+
   function automatic word_t admit_read(admit_regs_t regs, offset_t offset);
     word_t word = '0;
     case (offset)
@@ -201,11 +241,7 @@ module lmf_csr
           word[class_index*LaneWidth+:3] = regs.alpha_exp[class_index];
         end
       end
-      RegAdmitRobLimit: begin
-        for (int port = 0; port < NumAxiPorts; port++) begin
-          word[port*LaneWidth+:7] = regs.rob_limit[port];
-        end
-      end
+      RegAdmitRobReserve, RegAdmitRobCap: word = rob_lines_read(regs, offset);
       RegAdmitBankQueue: word[5:0] = regs.bank_queue_max;
       RegAdmitWeight: begin
         for (int port = 0; port < NumAxiPorts; port++) begin
@@ -328,11 +364,7 @@ module lmf_csr
           next.alpha_exp[class_index] = word[class_index*LaneWidth+:3];
         end
       end
-      RegAdmitRobLimit: begin
-        for (int port = 0; port < NumAxiPorts; port++) begin
-          next.rob_limit[port] = word[port*LaneWidth+:7];
-        end
-      end
+      RegAdmitRobReserve, RegAdmitRobCap: next = rob_lines_write(regs, offset, word);
       RegAdmitBankQueue: next.bank_queue_max = word[5:0];
       RegAdmitWeight: begin
         for (int port = 0; port < NumAxiPorts; port++) begin
@@ -425,19 +457,13 @@ module lmf_csr
   function automatic logic admit_legal(admit_regs_t regs);
     /* verilator lint_on UNUSEDSIGNAL */
     logic [SumWidth-1:0] reserve_sum = '0;
-    logic [SumWidth-1:0] rob_sum = '0;
     logic legal = 1'b1;
     for (int class_index = 0; class_index < NumClasses; class_index++) begin
       reserve_sum += SumWidth'(regs.reserve[class_index]);
       if (regs.alpha_exp[class_index] == AlphaExpIllegal) legal = 1'b0;
     end
-    // A port with no ROB line could never complete a read.
-    for (int port = 0; port < NumAxiPorts; port++) begin
-      rob_sum += SumWidth'(regs.rob_limit[port]);
-      if (regs.rob_limit[port] == '0) legal = 1'b0;
-    end
+    if (!rob_lines_legal(regs)) legal = 1'b0;
     if (int'(reserve_sum) > PoolEntries) legal = 1'b0;
-    if (int'(rob_sum) > RobLimitMax) legal = 1'b0;
     if (Cfg.coh_en && regs.reserve[ClassCoh] < 7'(Cfg.coh_credits)) legal = 1'b0;
     if (regs.bank_queue_max == '0) legal = 1'b0;
     // Writes waiting for W data that comes from reads must not be able to take
@@ -534,7 +560,7 @@ module lmf_csr
       RegErrAddrLo: read_word = err_addr_q[31:0];
       RegErrAddrHi: read_word[AddrWidth-33:0] = err_addr_q[AddrWidth-1:32];
       RegMapSel, RegMapBankGroupSel, RegMapColumn0, RegMapColumn1, RegAdmitReserve,
-          RegAdmitAlpha, RegAdmitRobLimit, RegAdmitBankQueue, RegAdmitWeight,
+          RegAdmitAlpha, RegAdmitRobReserve, RegAdmitBankQueue, RegAdmitWeight, RegAdmitRobCap,
           RegSchedWatermark, RegSchedTimeout, RegSchedBank, RegQosRtLevel, RegQosRate,
           RegQosBurst, RegQosTick, RegQosLatency: begin
         read_word = map_read(map_regs, capture_offset) | admit_read(admit_regs, capture_offset) |
