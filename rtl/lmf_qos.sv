@@ -20,8 +20,10 @@ module lmf_qos
     input alloc_t [NumSubch-1:0] alloc,
     input pick_t  [NumSubch-1:0] pick,
 
-    // A port has a line request at a queue head of either subchannel
+    // A port has a line request at a queue head of either subchannel, and one that
+    // admission would take but for QoS
     input logic [NumAxiPorts-1:0] port_waiting,
+    input logic [NumAxiPorts-1:0] port_admissible,
 
     output logic [NumSubch-1:0][NumAxiPorts-1:0] port_eligible,
     output logic [NumSubch-1:0][PoolEntries-1:0] urgent
@@ -71,13 +73,14 @@ module lmf_qos
 
   // Weighted shares over both subchannels
   lmf_qos_share u_share (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .weight      (weight),
-      .port_waiting(port_waiting),
-      .bucket_ready(bucket_ready),
-      .admitted    (admitted),
-      .ready       (share_ready)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .weight         (weight),
+      .port_waiting   (port_waiting),
+      .port_admissible(port_admissible),
+      .bucket_ready   (bucket_ready),
+      .admitted       (admitted),
+      .ready          (share_ready)
   );
 
   always_comb begin

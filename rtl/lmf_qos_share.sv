@@ -11,6 +11,7 @@ module lmf_qos_share
 
     input logic [NumAxiPorts-1:0][3:0] weight,
     input logic [NumAxiPorts-1:0]      port_waiting,
+    input logic [NumAxiPorts-1:0]      port_admissible,
     input logic [NumAxiPorts-1:0]      bucket_ready,
 
     // Registered admissions, one bit per subchannel
@@ -63,12 +64,14 @@ module lmf_qos_share
     end
   end
 
-  // Treat a port as busy for a few cycles after each admission
-  // A saturating port whose queues run dry for a cycle would otherwise end the round early and
-  // lose the credit it had left.
+  // Treat a port as busy while admission would take one of its heads
+  // A saturating port whose queues run dry for a cycle stays busy for a few cycles after its
+  // last admission, or it would end the round early and lose the credit it had left. A head
+  // that admission refuses does not count, because holding the lighter ports back behind it
+  // only leaves admission slots empty.
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
-      busy[port] = port_waiting[port] || linger[port] != '0;
+      busy[port] = port_admissible[port] || (!port_waiting[port] && linger[port] != '0);
     end
   end
 
@@ -87,8 +90,8 @@ module lmf_qos_share
   end
 
   // Count the cycles a port could be admitted and is not
-  // A port that stays unadmitted with share left, for instance behind its ROB limit or a
-  // stalled R channel, stops holding back the others once the count saturates.
+  // A port that stays unadmitted with share left, for instance while the coherent queue
+  // takes the slots, stops holding back the others once the count saturates.
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
       if (admitted[port] != '0 || !busy[port] || !bucket_ready[port] ||

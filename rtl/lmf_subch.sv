@@ -19,6 +19,7 @@ module lmf_subch
     input admit_regs_t admit_regs,
     input sched_regs_t sched_regs,
     input logic [NumAxiPorts-1:0] port_eligible,
+    output logic [NumAxiPorts-1:0] port_admissible,
     input logic [PoolEntries-1:0] qos_urgent,
 
     // Line requests
@@ -101,6 +102,7 @@ module lmf_subch
       .rst_n(rst_n),
       .admit_regs(admit_regs),
       .port_eligible(port_eligible),
+      .port_admissible(port_admissible),
       .rd_req_valid(rd_req_valid),
       .rd_req(rd_req),
       .rd_req_pop(rd_req_pop),

@@ -235,10 +235,16 @@ module lmf_top
   logic  [   NumSubch-1:0][NumAxiPorts-1:0] port_eligible;
   logic  [   NumSubch-1:0][PoolEntries-1:0] qos_urgent;
   logic  [NumAxiPorts-1:0]                  port_waiting;
+  logic  [   NumSubch-1:0][NumAxiPorts-1:0] subch_admissible;
+  logic  [NumAxiPorts-1:0]                  port_admissible;
 
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
       port_waiting[port] = (|port_rd_valid[port]) || (|port_wr_valid[port]);
+      port_admissible[port] = 1'b0;
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        port_admissible[port] = port_admissible[port] || subch_admissible[subch][port];
+      end
     end
   end
 
@@ -255,6 +261,7 @@ module lmf_top
         .alloc(alloc),
         .pick(pick),
         .port_waiting(port_waiting),
+        .port_admissible(port_admissible),
         .port_eligible(port_eligible),
         .urgent(qos_urgent)
     );
@@ -265,7 +272,7 @@ module lmf_top
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the QoS unit reads these.
     logic unused_qos;
-    assign unused_qos = ^{qos_regs, port_waiting};
+    assign unused_qos = ^{qos_regs, port_waiting, port_admissible};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
@@ -330,6 +337,7 @@ module lmf_top
         .admit_regs(admit_regs),
         .sched_regs(sched_regs),
         .port_eligible(port_eligible[subch]),
+        .port_admissible(subch_admissible[subch]),
         .qos_urgent(qos_urgent[subch]),
         .rd_req_valid(subch_rd_valid[subch]),
         .rd_req(subch_rd_req[subch]),
