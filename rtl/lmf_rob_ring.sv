@@ -290,6 +290,18 @@ module lmf_rob_ring
 
   credits_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) credits <= CreditStart);
+
+  for (genvar slot = 0; slot < RingSlots; slot++) begin : g_slot
+    ready_only_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy[slot] && data_ready[slot] && !slot_entry[slot].no_line |-> bound[slot]);
+  end
+
+  push_behind_released_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push && match_any && match_releasing |=> pred_done[$past(
+      next_slot
+  )]);
 `endif
 
 endmodule
