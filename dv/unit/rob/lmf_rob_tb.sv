@@ -401,20 +401,29 @@ module lmf_rob_tb #(
       line_kind[subch][line] = LineCoh;
       line_tag[subch][line]  = tag;
     end else begin
-      slot                          = unbound[chosen][subch].pop_front();
-      admit_next[subch]             = (chosen + 1) % NumAxiPorts;
-      alloc[subch].req.source       = source_t'(chosen);
-      alloc[subch].req.id           = slots[chosen][slot].id;
-      alloc[subch].req.slot         = slot_t'(slot);
-      slots[chosen][slot].bound     = 1'b1;
-      slots[chosen][slot].line      = line;
-      slots[chosen][slot].forwarded = alloc[subch].forwarded;
-      port_lines[chosen][subch]++;
-      line_kind[subch][line] = LineAxi;
-      line_port[subch][line] = chosen;
-      line_slot[subch][line] = slot;
+      slot              = unbound[chosen][subch].pop_front();
+      admit_next[subch] = (chosen + 1) % NumAxiPorts;
+      bind_axi(subch, chosen, slot, line);
     end
   endtask
+
+  // Bind a slot of an AXI port to a line in the reference and on alloc
+  function automatic void bind_axi(int unsigned subch, int unsigned port, int unsigned slot,
+                                   int unsigned line);
+    alloc[subch].valid          = 1'b1;
+    alloc[subch].rob_line       = rob_line_t'(line);
+    alloc[subch].req.source     = source_t'(port);
+    alloc[subch].req.id         = slots[port][slot].id;
+    alloc[subch].req.slot       = slot_t'(slot);
+    slots[port][slot].bank      = subch;
+    slots[port][slot].bound     = 1'b1;
+    slots[port][slot].line      = line;
+    slots[port][slot].forwarded = alloc[subch].forwarded;
+    port_lines[port][subch]++;
+    line_kind[subch][line] = LineAxi;
+    line_port[subch][line] = port;
+    line_slot[subch][line] = slot;
+  endfunction
 
   // Write a line's data in the reference
   function automatic void fill_line(int unsigned subch, int unsigned line, line_data_t data,
@@ -431,15 +440,21 @@ module lmf_rob_tb #(
     end
   endfunction
 
-  // Drive pushes, admissions, returns, forwards and credits for this cycle
-  task automatic drive_inputs();
+  // Return the R-buffer credits of lines whose beats have left
+  function automatic void return_credits();
     for (int port = 0; port < NumAxiPorts; port++) begin
       rline_credit[port] = 1'b0;
       if (rbuffer_done[port].size() > 0 && rbuffer_done[port][0] <= cycle) begin
         void'(rbuffer_done[port].pop_front());
         rline_credit[port] = 1'b1;
       end
+    end
+  endfunction
 
+  // Drive pushes, admissions, returns, forwards and credits for this cycle
+  task automatic drive_inputs();
+    return_credits();
+    for (int port = 0; port < NumAxiPorts; port++) begin
       ring_push[port] = 1'b0;
       ring_slot[port] = '0;
       if (ring_full[port] === 1'b0 && chance(push_percent)) begin
@@ -565,6 +580,220 @@ module lmf_rob_tb #(
     apply_edge();
     @(negedge clk);
     cycle++;
+  endtask
+
+  // Start a directed cycle with every input idle
+  task automatic step_begin();
+    check_outputs();
+    ring_push    = '0;
+    ring_slot    = '0;
+    alloc        = '0;
+    be_ret_valid = '0;
+    be_ret       = '0;
+    fwd_valid    = '0;
+    fwd_line     = '0;
+    fwd_data     = '0;
+    return_credits();
+  endtask
+
+  task automatic step_end();
+    #1;
+    apply_edge();
+    @(negedge clk);
+    cycle++;
+  endtask
+
+  task automatic idle_steps(int unsigned count);
+    repeat (count) begin
+      step_begin();
+      step_end();
+    end
+  endtask
+
+  // Push one single-beat line of an ID, unbound
+  function automatic void push_line(int unsigned port, int unsigned id);
+    ring_push[port]       = 1'b1;
+    ring_slot[port]       = '0;
+    ring_slot[port].id    = AxiIdWidth'(id);
+    ring_slot[port].beats = BeatCountWidth'(1);
+    ring_slot[port].last  = 1'b1;
+    ring_slot[port].resp  = RespOkay;
+  endfunction
+
+  // Take a chosen line off the free list, or the first one
+  function automatic int unsigned take_line(int unsigned subch, int line = -1);
+    foreach (free_lines[subch][index]) begin
+      if (line < 0 || free_lines[subch][index] == line) begin
+        int unsigned taken;
+        taken = free_lines[subch][index];
+        free_lines[subch].delete(index);
+        return taken;
+      end
+    end
+    fail($sformatf("bank %0d line %0d is not free", subch, line));
+    return 0;
+  endfunction
+
+  // Take a pushed slot out of the random binding queues
+  function automatic void hold_unbound(int unsigned port, int unsigned slot);
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      foreach (unbound[port][subch][index]) begin
+        if (unbound[port][subch][index] == slot) begin
+          unbound[port][subch].delete(index);
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // Return a bound line's data from the back end
+  function automatic void return_line(int unsigned subch, int unsigned line);
+    be_ret_valid[subch] = 1'b1;
+    be_ret[subch].tag   = {subch[0], rob_line_t'(line)};
+    be_ret[subch].data  = random_line();
+    be_ret[subch].error = 1'b0;
+    foreach (waiting[subch][index]) begin
+      if (waiting[subch][index] == line) begin
+        waiting[subch].delete(index);
+        break;
+      end
+    end
+  endfunction
+
+  // Push, bind and fill one line, and return its slot
+  task automatic line_through(int unsigned subch, int unsigned port, int unsigned id,
+                              output int unsigned slot, output int unsigned line);
+    step_begin();
+    push_line(port, id);
+    slot = ring_next_slot[port];
+    step_end();
+    hold_unbound(port, slot);
+    step_begin();
+    line = take_line(subch);
+    bind_axi(subch, port, slot, line);
+    step_end();
+    step_begin();
+    return_line(subch, line);
+    step_end();
+  endtask
+
+  // A reused slot stays unbound while its old line serves another port
+  task automatic reused_slot_case();
+    int unsigned old_slot;
+    int unsigned old_line;
+    int unsigned other_slot;
+    int unsigned waited;
+
+    reset_dut();
+    line_through(0, 0, 1, old_slot, old_line);
+    waited = 0;
+    while ((order[0].size() > 0 || line_kind[0][old_line] != LineFree) && waited < 100) begin
+      idle_steps(1);
+      waited++;
+    end
+    if (order[0].size() > 0 || line_kind[0][old_line] != LineFree) begin
+      fail("reused slot: first line never released");
+    end
+
+    // Push the next line of port 0 into the freed slot and keep it unbound
+    step_begin();
+    push_line(0, 2);
+    if (ring_next_slot[0] != slot_t'(old_slot)) begin
+      fail($sformatf(
+           "reused slot: port 0 pushes slot %0d, not freed slot %0d", ring_next_slot[0], old_slot));
+    end
+    step_end();
+    hold_unbound(0, old_slot);
+
+    // Give the old line to port 1 and write it
+    step_begin();
+    push_line(1, 2);
+    other_slot = ring_next_slot[1];
+    step_end();
+    hold_unbound(1, other_slot);
+    step_begin();
+    void'(take_line(0, old_line));
+    bind_axi(0, 1, other_slot, old_line);
+    step_end();
+    step_begin();
+    return_line(0, old_line);
+    step_end();
+    idle_steps(30);
+    if (order[0].size() != 1 || order[1].size() != 0) begin
+      fail($sformatf(
+           "reused slot: %0d slots of port 0 and %0d of port 1 still wait, expected 1 and 0",
+           order[0].size(),
+           order[1].size()
+           ));
+    end else begin
+      $display("lmf_rob_tb: reused slot %0d of port 0 kept apart from line %0d of port 1",
+               old_slot, old_line);
+    end
+
+    // Bind the waiting slot and let it finish
+    unbound[0][0].push_back(old_slot);
+    drain("reused slot");
+  endtask
+
+  // A line pushed at the edge where its ID's last slot is released
+  task automatic push_at_release_case();
+    int unsigned first_slot;
+    int unsigned first_line;
+    int unsigned second_slot;
+    int unsigned third_slot;
+    int unsigned second_line;
+    int unsigned third_line;
+    logic        pushed;
+    int unsigned waited;
+
+    reset_dut();
+    line_through(0, 0, 3, first_slot, first_line);
+    pushed = 1'b0;
+    waited = 0;
+    while (!pushed && waited < 100) begin
+      step_begin();
+      #1;
+      if (u_dut.release_grant[0] === 1'b1) begin
+        push_line(0, 3);
+        second_slot = ring_next_slot[0];
+        pushed = 1'b1;
+      end
+      step_end();
+      waited++;
+    end
+    if (!pushed) begin
+      fail("push at release: first line never released");
+      return;
+    end
+    hold_unbound(0, second_slot);
+
+    // Reuse the released slot for a younger line of the same ID, and fill it first
+    step_begin();
+    push_line(0, 3);
+    third_slot = ring_next_slot[0];
+    if (third_slot != first_slot) begin
+      fail($sformatf(
+           "push at release: slot %0d pushed, not released slot %0d", third_slot, first_slot));
+    end
+    step_end();
+    hold_unbound(0, third_slot);
+    step_begin();
+    third_line = take_line(0);
+    bind_axi(0, 0, third_slot, third_line);
+    step_end();
+    step_begin();
+    return_line(0, third_line);
+    step_end();
+    step_begin();
+    second_line = take_line(0);
+    bind_axi(0, 0, second_slot, second_line);
+    step_end();
+    step_begin();
+    return_line(0, second_line);
+    step_end();
+    $display("lmf_rob_tb: slot %0d pushed as slot %0d of ID 3 was released, slot %0d behind it",
+             second_slot, first_slot, third_slot);
+    drain("push at release");
   endtask
 
   task automatic reset_dut();
@@ -711,6 +940,13 @@ module lmf_rob_tb #(
     hold_active = 1'b0;
     hold_set    = 1'b0;
     drain("hold");
+
+    // Directed ring cases
+    return_percent = 100;
+    $display("lmf_rob_tb: slot reused while its old line serves another port");
+    reused_slot_case();
+    $display("lmf_rob_tb: line pushed at the release of its ID's last slot");
+    push_at_release_case();
 
     if (errors == 0) begin
       $display("lmf_rob_tb: PASS");
