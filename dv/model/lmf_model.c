@@ -344,9 +344,10 @@ void lmf_model_init(int build_min, int seed) {
   lmf_state.reserve[LMF_CLASS_BE] = 4;
   lmf_state.reserve[LMF_CLASS_WR] = 4;
   lmf_state.alpha_exp[LMF_CLASS_RT] = 1;
-  lmf_state.rob_limit[0] = build_min ? 21 : 16;
-  lmf_state.rob_limit[1] = build_min ? 21 : 16;
-  lmf_state.rob_limit[2] = build_min ? 22 : 16;
+  for (int p = 0; p < LMF_PORTS; p++) {
+    lmf_state.rob_reserve[p] = 4;
+    lmf_state.rob_cap[p] = build_min ? 56 : 40;
+  }
   for (int p = 0; p < LMF_PORTS; p++) lmf_state.rt_level[p] = 12;
   lmf_state.bank_gap = 4;
   lmf_state.starve_threshold = 16;
@@ -456,8 +457,11 @@ void lmf_model_set_sched(int write_high, int write_low, int min_batch, int mode_
   lmf_state.bank_queue_max = bank_queue_max;
 }
 
-void lmf_model_set_rob_limit(int port, int limit) {
-  if (port >= 0 && port < LMF_PORTS) lmf_state.rob_limit[port] = limit;
+void lmf_model_set_rob_lines(int port, int reserve, int cap) {
+  if (port >= 0 && port < LMF_PORTS) {
+    lmf_state.rob_reserve[port] = reserve;
+    lmf_state.rob_cap[port] = cap;
+  }
 }
 
 void lmf_model_set_rt_level(int port, int level) {
@@ -842,40 +846,52 @@ static int admit_check(int subch_index, struct admit_check *check) {
                        shared - used);
   }
 
-  // Apply the bank cap on AXI entries
+  // Apply the bank cap on AXI reads or AXI writes
   if (req->source < LMF_PORTS && !req->merged && !req->forwarded &&
-      subch->bank_axi[req->bank] - 1 >= lmf_state.bank_queue_max)
-    errors +=
-        lmf_fail(check->cycle, where,
-                 "port %d line 0x%llx admitted to bank %d already holding %d AXI entries (cap %d)",
-                 req->source, (unsigned long long)req->line_addr, req->bank,
-                 subch->bank_axi[req->bank] - 1, lmf_state.bank_queue_max);
+      subch->bank_axi[req->bank][req->write] - 1 >= lmf_state.bank_queue_max)
+    errors += lmf_fail(check->cycle, where,
+                       "port %d %s line 0x%llx admitted to bank %d already holding %d AXI %ss "
+                       "(cap %d)",
+                       req->source, req->write ? "write" : "read",
+                       (unsigned long long)req->line_addr, req->bank,
+                       subch->bank_axi[req->bank][req->write] - 1,
+                       req->write ? "write" : "read", lmf_state.bank_queue_max);
 
-  // Count the ROB lines the port surely still held
+  // Apply the ROB line rule to the lines every port surely still held
+  // Interface specification, Admission, ROB lines and bank cap
   if (req->source < LMF_PORTS && !req->write) {
-    int without_data = 0;
-    int not_started = 0;
-    for (int t = 0; t < LMF_ROB_TAGS; t++) {
-      struct req *owner = subch->tag_owner[t];
-      int has_data;
-      uint64_t data_cycle;
-      if (!owner || owner == req || owner->source != req->source ||
-          owner->admit_cycle >= check->cycle)
-        continue;
-      has_data = owner->forwarded ? owner->picked : owner->returned;
-      data_cycle = owner->forwarded ? owner->pick_cycle : owner->return_cycle;
-      if (!has_data || data_cycle + 2 >= check->cycle) without_data++;
-      if (owner->beats_answered == 0 || owner->first_answer_cycle >= check->cycle) not_started++;
+    int held[LMF_PORTS];
+    int shared = (lmf_state.build_min ? 64 : 48);
+    int shared_used = 0;
+    int p = req->source;
+    for (int q = 0; q < LMF_PORTS; q++) {
+      int without_data = 0;
+      int not_started = 0;
+      for (int t = 0; t < LMF_ROB_TAGS; t++) {
+        struct req *owner = subch->tag_owner[t];
+        int has_data;
+        uint64_t data_cycle;
+        if (!owner || owner == req || owner->source != q || owner->admit_cycle >= check->cycle)
+          continue;
+        has_data = owner->forwarded ? owner->picked : owner->returned;
+        data_cycle = owner->forwarded ? owner->pick_cycle : owner->return_cycle;
+        if (!has_data || data_cycle + 2 >= check->cycle) without_data++;
+        if (owner->beats_answered == 0 || owner->first_answer_cycle >= check->cycle) not_started++;
+      }
+      if (not_started - LMF_R_BUFFER_SLACK > without_data)
+        without_data = not_started - LMF_R_BUFFER_SLACK;
+      held[q] = without_data;
+      shared -= lmf_state.rob_reserve[q];
+      if (held[q] > lmf_state.rob_reserve[q]) shared_used += held[q] - lmf_state.rob_reserve[q];
     }
-    if (not_started - LMF_R_BUFFER_SLACK > without_data)
-      without_data = not_started - LMF_R_BUFFER_SLACK;
-    if (without_data >= lmf_state.rob_limit[req->source])
-      errors +=
-          lmf_fail(check->cycle, where,
-                   "port %d read line 0x%llx admitted while the port held at least %d ROB lines "
-                   "(limit %d)",
-                   req->source, (unsigned long long)req->line_addr, without_data,
-                   lmf_state.rob_limit[req->source]);
+    if (held[p] >= lmf_state.rob_cap[p] ||
+        (held[p] >= lmf_state.rob_reserve[p] && shared_used >= shared))
+      errors += lmf_fail(check->cycle, where,
+                         "port %d read line 0x%llx admitted while the port held at least %d ROB "
+                         "lines (reserve %d, cap %d) and the ports used at least %d of %d shared "
+                         "lines",
+                         p, (unsigned long long)req->line_addr, held[p],
+                         lmf_state.rob_reserve[p], lmf_state.rob_cap[p], shared_used, shared);
   }
 
   // Check merge and forward targets as of the lookup
@@ -999,7 +1015,7 @@ int lmf_model_admit(int subch_index, int entry, int cls, int source, int64_t lin
                          (unsigned long long)subch->entry[entry]->line_addr);
     subch->entry[entry] = req;
     subch->occupancy[req->cls]++;
-    if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank]++;
+    if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank][req->write]++;
   }
   if (req->forwarded) lmf_state.count.forwards++;
   if (!req->write) {

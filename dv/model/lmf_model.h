@@ -87,7 +87,7 @@ void lmf_model_set_map(int subch_bit, int rank_bit, int bank_group_bit0, int ban
 void lmf_model_set_class(int cls, int reserve, int alpha_exp);
 void lmf_model_set_sched(int write_high, int write_low, int min_batch, int mode_timeout,
                          int bank_gap, int starve_threshold, int wait_limit, int bank_queue_max);
-void lmf_model_set_rob_limit(int port, int limit);
+void lmf_model_set_rob_lines(int port, int reserve, int cap);
 void lmf_model_set_rt_level(int port, int level);
 
 // AXI handshakes

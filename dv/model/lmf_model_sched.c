@@ -248,7 +248,7 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
   req->pick_cycle = (uint64_t)cycle;
   subch->entry[entry] = NULL;
   subch->occupancy[req->cls]--;
-  if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank]--;
+  if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank][req->write]--;
 
   if (req->forwarded) {
     if (req->target) {

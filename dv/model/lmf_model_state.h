@@ -165,7 +165,7 @@ struct admit_check {
 struct subch_state {
   struct req *entry[LMF_ENTRIES];
   int occupancy[LMF_CLASSES];
-  int bank_axi[LMF_BANKS];
+  int bank_axi[LMF_BANKS][2];
   uint64_t seq;
   uint64_t last_admit_cycle;
   int admitted_ever;
@@ -213,7 +213,8 @@ struct lmf_model_state {
   struct lmf_map map;
   int reserve[LMF_CLASSES];
   int alpha_exp[LMF_CLASSES];
-  int rob_limit[LMF_PORTS];
+  int rob_reserve[LMF_PORTS];
+  int rob_cap[LMF_PORTS];
   int rt_level[LMF_PORTS];
   int bank_gap;
   int starve_threshold;

@@ -108,7 +108,7 @@ class lmf_env;
                         sched.bank_gap, sched.starve_threshold, sched.wait_limit,
                         admit.bank_queue_max);
     for (int port = 0; port < NumAxiPorts; port++) begin
-      lmf_model_set_rob_limit(port, admit.rob_limit[port]);
+      lmf_model_set_rob_lines(port, admit.rob_reserve[port], admit.rob_cap[port]);
       lmf_model_set_rt_level(port, ports.rt_qos_level[port]);
     end
   endfunction

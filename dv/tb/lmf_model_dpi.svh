@@ -22,7 +22,8 @@ import "DPI-C" function void lmf_model_set_class(
 import "DPI-C" function void lmf_model_set_sched(
   input int write_high, input int write_low, input int min_batch, input int mode_timeout,
   input int bank_gap, input int starve_threshold, input int wait_limit, input int bank_queue_max);
-import "DPI-C" function void lmf_model_set_rob_limit(input int port, input int limit);
+import "DPI-C" function void lmf_model_set_rob_lines(input int port, input int reserve,
+                                                      input int cap);
 import "DPI-C" function void lmf_model_set_rt_level(input int port, input int level);
 
 // AXI handshakes, seen at the ports
