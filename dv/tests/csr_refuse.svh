@@ -72,7 +72,7 @@ class csr_refuse_test extends wr_test_base;
     csr.write(env, 12'h140, 32'h04040410);
     csr.write(env, 12'h140, csr.regs[12'h140].reset_value);
 
-    // ROB limits: sum above the AXI lines of a bank, a port without lines
+    // ROB reserves: sum above the AXI lines of a half, a port without a reserve
     if (csr.coh_built) begin
       csr.write(env, 12'h148, 32'h00111010);
       csr.write(env, 12'h148, 32'h00101010);
@@ -82,7 +82,25 @@ class csr_refuse_test extends wr_test_base;
     end
     csr.write(env, 12'h148, 32'h00101000);
     csr.write(env, 12'h148, 32'h00000101, 4'h4);
-    csr.write(env, 12'h148, csr.coh_built ? 32'h002E0101 : 32'h003E0101);
+    csr.write(env, 12'h148, csr.coh_built ? 32'h00260101 : 32'h00360101);
+    csr.write(env, 12'h148, csr.regs[12'h148].reset_value);
+
+    // ROB caps: below the port's reserve, above the AXI lines, a reserve raised past its cap
+    csr.write(env, 12'h154, (csr.regs[12'h154].reset_value & ~32'hFF) | 32'h03);
+    csr.write(env, 12'h154, (csr.regs[12'h154].reset_value & ~32'hFF) | 32'h04);
+    if (csr.coh_built) begin
+      csr.write(env, 12'h154, 32'h00312828);
+      csr.write(env, 12'h154, 32'h00302828);
+      csr.write(env, 12'h154, csr.regs[12'h154].reset_value);
+      csr.write(env, 12'h148, 32'h00020229);
+      csr.write(env, 12'h148, 32'h00020228);
+    end else begin
+      csr.write(env, 12'h154, 32'h00413838);
+      csr.write(env, 12'h154, 32'h00403838);
+      csr.write(env, 12'h154, csr.regs[12'h154].reset_value);
+      csr.write(env, 12'h148, 32'h00020239);
+      csr.write(env, 12'h148, 32'h00020238);
+    end
     csr.write(env, 12'h148, csr.regs[12'h148].reset_value);
 
     // Alpha exponent -4 in each lane; -3 and 3 are legal

@@ -526,7 +526,7 @@ class csr_map;
     this.build_min = build_min;
     coh_built = !build_min;
     add(12'h000, "ID", AccessRo, 32'h4C4D4645, 0);
-    add(12'h004, "VERSION", AccessRo, 32'h00010000, 0);
+    add(12'h004, "VERSION", AccessRo, 32'h00020000, 0);
     add(12'h008, "BUILD", AccessRo, build_min ? 32'h0 : 32'h7, 0);
     add(12'h010, "CTRL", AccessRw, 32'h0, 32'h1);
     add(12'h014, "STATUS", AccessLive, 32'h0, 0);
@@ -548,10 +548,11 @@ class csr_map;
     add(12'h120, "MAP_BANK_HASH1", AccessProt, 32'h0, 32'h0003FFFF);
     add(12'h140, "ADM_RESERVE", AccessProt, build_min ? 32'h04040400 : 32'h04040410, 32'h7F7F7F7F);
     add(12'h144, "ADM_ALPHA", AccessProt, 32'h00000100, 32'h07070707);
-    add(12'h148, "ADM_ROB_LIMIT", AccessProt, build_min ? 32'h00161515 : 32'h00101010,
-        32'h007F7F7F);
+    add(12'h148, "ADM_ROB_RESERVE", AccessProt, 32'h00040404, 32'h007F7F7F);
     add(12'h14C, "ADM_BANK_QUEUE", AccessProt, 32'h00000010, 32'h0000003F);
     add(12'h150, "ADM_WEIGHT", AccessProt, 32'h00010101, 32'h000F0F0F);
+    add(12'h154, "ADM_ROB_CAP", AccessProt, build_min ? 32'h00383838 : 32'h00282828,
+        32'h007F7F7F);
     add(12'h160, "SCH_WATERMARK", AccessProt, 32'h00080820, 32'h007F7F7F);
     add(12'h164, "SCH_TIMEOUT", AccessProt, 32'h02000080, 32'h0FFF03FF);
     add(12'h168, "SCH_BANK", AccessProt, 32'h00001004, 32'h0000FF0F);
@@ -625,10 +626,14 @@ class csr_map;
     sum = 0;
     for (int lane = 0; lane < 3; lane++) begin
       if (field(set[12'h148], 8 * lane, 7) == 0)
-        return $sformatf("ROB limit of port %0d zero", lane);
+        return $sformatf("ROB reserve of port %0d zero", lane);
+      if (field(set[12'h154], 8 * lane, 7) < field(set[12'h148], 8 * lane, 7))
+        return $sformatf("ROB cap of port %0d below its reserve", lane);
+      if (field(set[12'h154], 8 * lane, 7) > (coh_built ? 48 : 64))
+        return $sformatf("ROB cap of port %0d above the AXI lines", lane);
       sum += field(set[12'h148], 8 * lane, 7);
     end
-    if (sum > (coh_built ? 48 : 64)) return $sformatf("ROB limits sum to %0d", sum);
+    if (sum > (coh_built ? 48 : 64)) return $sformatf("ROB reserves sum to %0d", sum);
     for (int lane = 0; lane < 4; lane++) begin
       if (field(set[12'h144], 8 * lane, 3) == 3'b100) return "alpha exponent -4";
     end
@@ -692,7 +697,8 @@ class csr_map;
                         int'(timeout & 32'h3ff), field(bank, 0, 4), field(bank, 8, 8),
                         int'((timeout >> 16) & 32'hfff), field(value[12'h14C], 0, 6));
     for (int port = 0; port < NumAxiPorts; port++) begin
-      lmf_model_set_rob_limit(port, field(value[12'h148], 8 * port, 7));
+      lmf_model_set_rob_lines(port, field(value[12'h148], 8 * port, 7),
+                              field(value[12'h154], 8 * port, 7));
       lmf_model_set_rt_level(port, field(value[12'h180], 8 * port, 4));
     end
   endfunction
