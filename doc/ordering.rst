@@ -222,22 +222,23 @@ per-request watchdog and the reference model checking the data.
        the W data never comes
      - Refused by configuration. With the reset reserves both writes complete
    * - ROB reserve of one line per port
-     - Ports 0 and 1, one ID each. Port 2, with a cap of 48, first takes every
-       AXI line it can in both halves with reads held by a long bank busy.
-       Port 0 then sends a read to subchannel 0 and one to subchannel 1, port 1
-       the same with the subchannels swapped, and port 2's reads return one at
-       a time
-     - With a reserve of 0, the first freed line of each half goes to the
-       younger read of the other port, and neither older read is ever
-       admitted
-     - Reserve 0 is refused by configuration. With reserves of 1 each older
-       read takes its reserved line, and every read is answered in ID order
+     - Reserves of 1 (port 1 keeps 4 in the min build) and a cap of 48 (64) for
+       port 2, which takes every line of subchannel 0 that it may, held behind
+       its stalled R channel. Port 0 then sends a read to subchannel 0 and one
+       to subchannel 1 with one ID, and port 1 the same with the subchannels
+       swapped. A port has at most 64 reads outstanding, so port 2 cannot fill
+       both halves
+     - The model run with ``RobReserve`` 0 deadlocks. In the block each older
+       read waits for a line that port 2 frees
+     - Reserve 0 is refused by configuration. Port 2 holds exactly its reserve
+       plus the shared part, each older read takes its reserved line at once,
+       and every read is answered in ID order
    * - Reads and writes capped apart in each bank
      - Port 0 is a copy engine and sends the W data of each write only once
        the R data of its read has arrived. It sends ``bank_queue_max``
-       single-line writes to distinct rows of one bank, then one read of each
-       row of that bank, with the reset ``bank_queue_max`` of 16 and again
-       with 4
+       single-line writes to distinct rows of one bank, then one read of
+       another row of that bank for each write, with the reset
+       ``bank_queue_max`` of 16 and again with 4
      - The writes fill the bank's count, every read is refused by the bank
        cap, and no W data is ever sent
      - Every read is admitted and answered, and then every write completes

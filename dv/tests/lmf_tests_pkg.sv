@@ -29,6 +29,8 @@ package lmf_tests_pkg;
   `include "wr_reset.svh"
   `include "wr_forward_burst.svh"
   `include "wr_starve_pinned.svh"
+  `include "bank_cap_copy.svh"
+  `include "rob_reserve_one.svh"
   `include "csr_regs.svh"
   `include "csr_refuse.svh"
   `include "csr_errors.svh"
@@ -166,6 +168,14 @@ package lmf_tests_pkg;
       end
       "wr_starve_pinned": begin
         wr_starve_pinned_test test = new();
+        return test;
+      end
+      "bank_cap_copy": begin
+        bank_cap_copy_test test = new();
+        return test;
+      end
+      "rob_reserve_one": begin
+        rob_reserve_one_test test = new();
         return test;
       end
       "csr_regs": begin
