@@ -21,7 +21,7 @@ lmf_addr_map       7           Line address to subchannel and DRAM coordinates
 lmf_subch          2           Wrapper of the five units below
 lmf_admit          2           Source arbitration, class limits, pool free list,
                                ROB-line free list, per-port ROB reserves and
-                               caps, bank cap
+                               caps, bank caps
 lmf_hazard         2           Line CAM, chains, merges, forwarding pins, order
                                tokens, RAW-blocked read count
 lmf_wbuf           2           Write lines, byte enables, data-complete bits

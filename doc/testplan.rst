@@ -174,12 +174,17 @@ idle_latency        24 single reads into an idle block             Cycles from A
 dispatch_rate       Single-line reads on random lines, IDs 0       Picks per subchannel per cycle over 10,000
                     to 255, all ports saturating; ten seeds per    cycles after 2,000 of warm-up; fails when
                     build                                          either subchannel is below 0.97
-rob_limits          Port 2 fills one bank per subchannel to        Every read answered, and each older line
-                    the bank cap with the banks slowed to 120      admitted only once its port holds its
-                    cycles. Ports 0 and 1, one ID each, read       ROB limit in the other half (design
-                    one line of the capped bank in the other       review finding 5)
+rob_limits          Port 2 fills one bank per subchannel to        Every read answered. The lines each port
+                    the bank cap with the banks slowed to 120      holds in its own half when its older line
+                    cycles. Ports 0 and 1, one ID each, read       is admitted are printed (design review
+                    one line of the capped bank in the other       finding 5)
                     subchannel, then 70 in their own; three
                     rounds
+rob_reserve_one     Reserves of 1 (4 for port 1 in the min         Port 2 holds exactly its reserve plus the
+                    build), port 2 capped at every AXI line and    shared part of half 0, both older reads
+                    holding all it may of half 0 behind a          admitted within 300 cycles, every read
+                    stalled R channel; ports 0 and 1 each read     answered in ID order within 6,000 cycles
+                    both halves with one ID, in opposite order     (ordering cases table)
 rob_slow_line       Port 0 reads one line of ID A that the back    More than 64 bursts answered while A is
                     end returns after 5,000 cycles, then 200       outstanding (more than the port's 64 ring
                     single-line reads of other IDs on other        slots), and A answered ahead of the later
@@ -221,7 +226,8 @@ are to be collected as covergroups in the bench.
   once dropping.
 - An AR offered in the first cycle after reset and accepted in the first
   cycle the ports open.
-- A port at its ROB limit in each half of the ROB.
+- A port at its ROB cap, and a port refused because the shared ROB lines are
+  all in use, in each half of the ROB.
 - A pick from every tier, and every mode.
 
 Write path
@@ -290,6 +296,11 @@ wr_starve_pinned   A write without data while 48 row hits      Hits finish durin
                    pass it; a full write polled with four      write is picked within 1500 cycles
                    reads outstanding while row hits pass it    (design review finding 4, second review
                                                                case 3)
+bank_cap_copy      Port 0 as a copy engine: bank_queue_max     Every read answered within 4,000 cycles
+                   single-line writes to one bank whose W      of its AR, every write done within 8,000
+                   data waits for the R data of a read of      cycles of the pass's start; bank_queue_max
+                   another row of that bank; with the reset    16 and 4 (ordering cases table)
+                   cap and with 4
 =================  ==========================================  ==========================================
 
 The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row
@@ -506,7 +517,7 @@ row_hits    Each port streams 2,048 sequential            Back-end commands that
 
 The credit delay of ``dt_sweep`` holds picks to about 0.4 per cycle, so the
 pool fills until the class rule refuses. The short read latency keeps the
-ports' ROB limits from binding first.
+ROB line rule from binding first.
 
 Dynamic-threshold bound
 ~~~~~~~~~~~~~~~~~~~~~~~

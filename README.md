@@ -33,7 +33,7 @@ burst per cycle.
 | --- | --- |
 | AXI4 slaves: INCR, WRAP, narrow bursts, 64 reads and 64 writes outstanding, posted writes, per-ID order, error responses | both |
 | Address map with programmable bit selects, XOR bank hashing and capacity check | both |
-| Admission with four classes, reserves and dynamic thresholds (alpha 1/8 to 8), per-port ROB limits, per-bank cap | both |
+| Admission with four classes, reserves and dynamic thresholds (alpha 1/8 to 8), per-port ROB reserves and caps, per-bank caps on reads and on writes | both |
 | Hazard CAM: same-line chains, merging of writes, order tokens for non-modifiable requests | both |
 | Read forwarding from a complete pending write | default |
 | Write buffer with byte enables and its own same-cycle bypass | both |
