@@ -50,6 +50,7 @@ module lmf_admit
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      [1:0] rob_free_valid,
     input rob_line_t [1:0] rob_free_line,
+    input source_t   [1:0] rob_free_source,
 
     // Result and status
     output alloc_t                       alloc,
@@ -64,10 +65,9 @@ module lmf_admit
 
   // Pool and ROB state
   logic      [ PoolEntries-1:0]                 entry_free;
-  class_e                                       entry_class        [ PoolEntries];
+  class_e                                       entry_class        [PoolEntries];
   logic      [  NumClasses-1:0][CountWidth-1:0] occupancy;
   logic      [RobBankLines-1:0]                 rob_line_free;
-  source_t                                      rob_line_owner     [RobBankLines];
   logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_count;
   logic      [ NumAxiPorts-1:0][           1:0] rob_port_released;
   logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_held;
@@ -144,7 +144,7 @@ module lmf_admit
     for (int port = 0; port < NumAxiPorts; port++) begin
       rob_port_released[port] = 2'd0;
       for (int slot = 0; slot < 2; slot++) begin
-        if (rob_free_valid[slot] && (rob_line_owner[rob_free_line[slot]] == source_t'(port))) begin
+        if (rob_free_valid[slot] && (rob_free_source[slot] == source_t'(port))) begin
           rob_port_released[port] = rob_port_released[port] + 2'd1;
         end
       end
@@ -284,10 +284,6 @@ module lmf_admit
             CountWidth'(rob_port_released[port]);
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_rob_line) rob_line_owner[free_rob_line] <= winner_owner;
   end
 
   // Register the admission

@@ -48,6 +48,7 @@ module lmf_rob
     // Freed lines, up to two per bank per cycle
     output logic      [NumSubch-1:0][1:0] free_valid,
     output rob_line_t [NumSubch-1:0][1:0] free_line,
+    output source_t   [NumSubch-1:0][1:0] free_source,
 
     // Status
     output logic empty,
@@ -64,7 +65,7 @@ module lmf_rob
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_present;
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_coh;
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_error;
-  logic          [CohTagWidth-1:0]                     owner_tag         [NumSubch][RobBankLines];
+  logic          [CohTagWidth-1:0]                     owner_tag           [NumSubch][RobBankLines];
 
   // Admission binds
   logic          [   NumSubch-1:0]                     bind_axi;
@@ -107,6 +108,7 @@ module lmf_rob
   // Bank reads
   logic          [   NumSubch-1:0][     NumCopies-1:0] read_valid;
   rob_line_t     [   NumSubch-1:0][     NumCopies-1:0] read_line;
+  source_t       [   NumSubch-1:0][     NumCopies-1:0] read_source;
   line_data_t    [   NumSubch-1:0][     NumCopies-1:0] read_data;
 
   // Output registers
@@ -121,6 +123,7 @@ module lmf_rob
   logic                                                coh_out_error;
   logic          [   NumSubch-1:0][     NumCopies-1:0] free_pending;
   rob_line_t     [   NumSubch-1:0][     NumCopies-1:0] free_pending_line;
+  source_t       [   NumSubch-1:0][     NumCopies-1:0] free_pending_source;
 
   always_comb begin
     for (int subch = 0; subch < NumSubch; subch++) begin
@@ -242,16 +245,19 @@ module lmf_rob
   );
 
   always_comb begin
-    read_valid = '0;
-    read_line  = '0;
+    read_valid  = '0;
+    read_line   = '0;
+    read_source = '0;
     if (coh_grant) begin
-      read_valid[coh_bank][0] = 1'b1;
-      read_line[coh_bank][0]  = coh_first[coh_bank];
+      read_valid[coh_bank][0]  = 1'b1;
+      read_line[coh_bank][0]   = coh_first[coh_bank];
+      read_source[coh_bank][0] = SourceCoh;
     end
     for (int port = 0; port < NumAxiPorts; port++) begin
       if (release_grant[port] && !release_no_line[port]) begin
-        read_valid[release_bank[port]][release_copy[port]] = 1'b1;
-        read_line[release_bank[port]][release_copy[port]]  = release_line[port][RobLineWidth-1:0];
+        read_valid[release_bank[port]][release_copy[port]]  = 1'b1;
+        read_line[release_bank[port]][release_copy[port]]   = release_line[port][RobLineWidth-1:0];
+        read_source[release_bank[port]][release_copy[port]] = source_t'(port);
       end
     end
   end
@@ -322,10 +328,11 @@ module lmf_rob
       out_meta[port].resp  <= release_resp[port];
       out_meta[port].data  <= '0;
     end
-    coh_out_bank      <= coh_bank;
-    coh_out_tag       <= owner_tag[coh_bank][coh_first[coh_bank]];
-    coh_out_error     <= line_error[coh_bank][coh_first[coh_bank]];
-    free_pending_line <= read_line;
+    coh_out_bank        <= coh_bank;
+    coh_out_tag         <= owner_tag[coh_bank][coh_first[coh_bank]];
+    coh_out_error       <= line_error[coh_bank][coh_first[coh_bank]];
+    free_pending_line   <= read_line;
+    free_pending_source <= read_source;
   end
 
   // Drive the released lines
@@ -344,6 +351,7 @@ module lmf_rob
 
   assign free_valid = free_pending;
   assign free_line = free_pending_line;
+  assign free_source = free_pending_source;
 
   assign empty = &ring_empty && line_busy == '0 && &fwd_empty && out_valid == '0 &&
       !coh_out_valid && free_pending == '0;

@@ -51,6 +51,7 @@ module lmf_subch
     // ROB
     input  logic       [1:0] rob_free_valid,
     input  rob_line_t  [1:0] rob_free_line,
+    input  source_t    [1:0] rob_free_source,
     output logic             fwd_valid,
     output rob_line_t        fwd_line,
     output line_data_t       fwd_data,
@@ -119,6 +120,7 @@ module lmf_subch
       .pick_now(pick_now),
       .rob_free_valid(rob_free_valid),
       .rob_free_line(rob_free_line),
+      .rob_free_source(rob_free_source),
       .alloc(alloc),
       .class_occupancy(class_occupancy),
       .pool_empty(pool_empty)

@@ -287,6 +287,7 @@ module lmf_top
   logic       [   NumSubch-1:0][ NumSources-1:0] subch_wbuf_ready;
   logic       [   NumSubch-1:0][            1:0] rob_free_valid;
   rob_line_t  [   NumSubch-1:0][            1:0] rob_free_line;
+  source_t    [   NumSubch-1:0][            1:0] rob_free_source;
   logic       [   NumSubch-1:0]                  fwd_valid;
   rob_line_t  [   NumSubch-1:0]                  fwd_line;
   line_data_t [   NumSubch-1:0]                  fwd_data;
@@ -361,6 +362,7 @@ module lmf_top
         .be_refresh_busy(be_refresh_busy[subch]),
         .rob_free_valid(rob_free_valid[subch]),
         .rob_free_line(rob_free_line[subch]),
+        .rob_free_source(rob_free_source[subch]),
         .fwd_valid(fwd_valid[subch]),
         .fwd_line(fwd_line[subch]),
         .fwd_data(fwd_data[subch]),
@@ -406,6 +408,7 @@ module lmf_top
       .coh_line_error(coh_line_error),
       .free_valid(rob_free_valid),
       .free_line(rob_free_line),
+      .free_source(rob_free_source),
       .empty(rob_empty),
       .error_valid(rob_error)
   );

@@ -60,6 +60,7 @@ module lmf_rob_tb #(
   logic                                 coh_line_error;
   logic          [   NumSubch-1:0][1:0] free_valid;
   rob_line_t     [   NumSubch-1:0][1:0] free_line;
+  source_t       [   NumSubch-1:0][1:0] free_source;
   logic                                 empty;
   logic                                 error_valid;
 
@@ -88,6 +89,7 @@ module lmf_rob_tb #(
       .coh_line_error   (coh_line_error),
       .free_valid       (free_valid),
       .free_line        (free_line),
+      .free_source      (free_source),
       .empty            (empty),
       .error_valid      (error_valid)
   );
@@ -324,6 +326,18 @@ module lmf_rob_tb #(
           end else if (!line_read_out[subch][line]) begin
             fail($sformatf("bank %0d line %0d freed before it was read out", subch, line));
           end else begin
+            source_t owner;
+            owner = (line_kind[subch][line] == LineAxi) ? source_t'(line_port[subch][line]) :
+                SourceCoh;
+            if (free_source[subch][copy] !== owner) begin
+              fail($sformatf(
+                   "bank %0d line %0d freed as source %0d, owned by %0d",
+                   subch,
+                   line,
+                   free_source[subch][copy],
+                   owner
+                   ));
+            end
             if (line_kind[subch][line] == LineAxi) begin
               port_lines[line_port[subch][line]][subch]--;
             end else begin
