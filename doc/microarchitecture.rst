@@ -126,7 +126,8 @@ ROB
   set and are present at once. The ROB sends whole lines to a port's R buffer,
   one credit per R-buffer line, and the port returns a credit when the line's
   last beat leaves on R. A freed ROB line is returned to its subchannel's
-  admission unit, at most two per bank per cycle.
+  admission unit with the source that held it, at most two per bank per cycle,
+  so admission keeps no owner table of its own.
 
   A ring slot is freed at the edge where its line is released, while older
   slots of other IDs may still wait, and ``ring_next_slot`` is the lowest free
