@@ -67,10 +67,9 @@ class dispatch_rate_test extends lmf_test;
       $display("dispatch_rate: subch %0d   %0d of them with an entry on a free bank", subch,
                env.no_pick_bank_ready[subch]);
       foreach (env.master[port]) begin
-        $display({"dispatch_rate: subch %0d port %0d holds %0.1f ROB lines on average, ",
-                  "reserve %0d, cap %0d"}, subch, port,
-                 real'(env.rob_held_sum[port][subch]) / real'(window), admit.rob_reserve[port],
-                 admit.rob_cap[port]);
+        $display("dispatch_rate: subch %0d port %0d holds %0.1f ROB lines, reserve %0d, cap %0d",
+                 subch, port, real'(env.rob_held_sum[port][subch]) / real'(window),
+                 admit.rob_reserve[port], admit.rob_cap[port]);
       end
       $display("dispatch_rate: subch %0d holds %0.1f entries on average", subch,
                real'(env.pending_sum[subch]) / real'(window));
