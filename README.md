@@ -77,7 +77,7 @@ unless stated.
 | --- | --- | --- | --- |
 | Idle latency, AR to dispatch | at most 6 cycles | 6 cycles | `make test TEST=idle_latency` |
 | Idle latency, AW with data to dispatch | at most 6 cycles | 6 cycles | `make test TEST=wr_idle_latency` |
-| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.981 and 0.971 (seed 1), 0.974 and 0.984 (seed 2, min); missed on other seeds, see Known issues | `make test TEST=dispatch_rate SEED=n` |
+| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.988 and 0.977 (seed 1), 0.986 and 0.975 (seed 1, min); missed on seeds 5, 6 and 8, see Known issues | `make test TEST=dispatch_rate SEED=n` |
 | Coherent wait, admission to dispatch | at most 256 cycles | 579 cycles (missed, see Known issues) | `make test TEST=coh_starve SEED=11` |
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
 | Row hits against greedy FR-FCFS | at least 90% | 98.4% (default), 99.0% (min) | `make test TEST=row_hits` |
@@ -92,16 +92,15 @@ and route, equivalence checking and gate-level simulation.
 Each failing test below stays in the suite and is marked `known` in
 `dv/tests/suite.txt`, so it does not fail CI.
 
-- Sustained dispatch misses 0.97 on some seeds: `dispatch_rate` seed 15 gives
-  0.984 and 0.962 (default) and 0.991 and 0.969 (min); seeds 11 and 14 miss on
-  the default build too (0.967, 0.964). Each port
-  splits its lines in order, so both subchannels advance through one address
-  stream, and the subchannel that gets fewer lines in the window falls short. In
-  the default build each port's 16 ROB lines per half also bind with the test
-  plan's 10 to 40 cycle read latency. Two attempts were made (QoS holds no port
-  with equal weights; a port at its ROB limit is admitted in the cycle a line is
-  freed). Reaching the target on every seed needs more ROB lines per port,
-  deeper read queues or a splitter that can pass a blocked line.
+- Sustained dispatch misses 0.97 on some seeds: `dispatch_rate` seeds 5, 6 and
+  8 give 0.963, 0.967 and 0.969 on subchannel 0 in both builds, with
+  subchannel 1 at 0.985 or above. Each port splits its lines in order, so both
+  subchannels advance through one address stream, and the subchannel that gets
+  fewer lines in the window falls short. The ROB lines no longer bind: each
+  port holds 13 to 15 lines of a half on average against a cap of 40 (56 in
+  the min build), and the two builds give the same figures. Reaching the
+  target on every seed needs deeper read queues or a splitter that can pass a
+  blocked line. Seeds 11 and 14, outside the suite, were not rerun.
 - The coherent wait exceeds 256 cycles: `coh_starve` seed 11 measures 579. With
   16 coherent reads outstanding to other rows of one bank, the back-end model's
   row-miss time of about 12 cycles per command plus one refresh already exceeds
