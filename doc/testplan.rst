@@ -299,8 +299,8 @@ wr_starve_pinned   A write without data while 48 row hits      Hits finish durin
 bank_cap_copy      Port 0 as a copy engine: bank_queue_max     Every read answered within 4,000 cycles
                    single-line writes to one bank whose W      of its AR, every write done within 8,000
                    data waits for the R data of a read of      cycles of the pass's start; bank_queue_max
-                   another row of that bank; with the reset    16 and 4 (ordering cases table)
-                   cap and with 4
+                   another row of that bank; bank_queue_max    16 and 4 (ordering cases table)
+                   programmed to 16, then to 4
 =================  ==========================================  ==========================================
 
 The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row

@@ -2,6 +2,7 @@
 
 class bank_cap_copy_test extends wr_test_base;
   int watchdog = 4000;
+  int caps[2] = '{16, 4};
 
   function new();
     name   = "bank_cap_copy";
@@ -107,14 +108,13 @@ class bank_cap_copy_test extends wr_test_base;
   endtask
 
   virtual task body(lmf_env env);
-    bit reached;
-    copy_pass(env, 16);
-
-    // Lower the cap to 4 and run again
-    quiesce_and_idle(env, csr, 3000, name, reached);
-    if (!reached) return;
-    csr.write(env, 12'h14C, 32'h4);
-    csr.write(env, CsrCtrl, 32'h0);
-    copy_pass(env, 4);
+    foreach (caps[pass]) begin
+      bit reached;
+      quiesce_and_idle(env, csr, 3000, name, reached);
+      if (!reached) return;
+      csr.write(env, 12'h14C, caps[pass]);
+      csr.write(env, CsrCtrl, 32'h0);
+      copy_pass(env, caps[pass]);
+    end
   endtask
 endclass
