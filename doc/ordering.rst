@@ -237,8 +237,8 @@ per-request watchdog and the reference model checking the data.
      - Port 0 is a copy engine and sends the W data of each write only once
        the R data of its read has arrived. It sends ``bank_queue_max``
        single-line writes to distinct rows of one bank, then one read of
-       another row of that bank for each write, with the reset
-       ``bank_queue_max`` of 16 and again with 4
+       another row of that bank for each write, with ``bank_queue_max`` 16
+       and again with 4
      - The writes fill the bank's count, every read is refused by the bank
        cap, and no W data is ever sent
      - Every read is admitted and answered, and then every write completes
