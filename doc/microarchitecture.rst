@@ -20,7 +20,8 @@ lmf_addr_map       7           Line address to subchannel and DRAM coordinates
                                (one per AXI port side and one in the coherent port)
 lmf_subch          2           Wrapper of the five units below
 lmf_admit          2           Source arbitration, class limits, pool free list,
-                               ROB-line free list, per-port ROB limits, bank cap
+                               ROB-line free list, per-port ROB reserves and
+                               caps, bank caps
 lmf_hazard         2           Line CAM, chains, merges, forwarding pins, order
                                tokens, RAW-blocked read count
 lmf_wbuf           2           Write lines, byte enables, data-complete bits
@@ -245,8 +246,41 @@ ROB
   set and are present at once. The ROB sends whole lines to a port's R buffer,
   one credit per R-buffer line, and the port returns a credit when the line's
   last beat leaves on R. A freed ROB line is returned to its subchannel's
-  admission unit, at most two per bank per cycle. A port at its ROB limit can be
-  admitted in the cycle one of its lines is freed.
+  admission unit with the source that held it, at most two per bank per cycle,
+  so admission keeps no owner table of its own.
+
+  A ring slot is freed at the edge where its line is released, while older
+  slots of other IDs may still wait, and ``ring_next_slot`` is the lowest free
+  slot. Per-ID order comes from the links between slots of one ID. Among the
+  releasable slots the ring takes turns, starting after the slot it released
+  last. Each ring compares a written line with the ROB line bound to every
+  busy slot and marks the matching slot ready at the edge of the write, so no
+  owner table lies between a back-end return and the ring and no cycle is
+  added.
+
+  A slot is busy from its push but holds a line only from its bind edge, and a
+  reused slot still holds the line of its last occupant until then. Each slot
+  therefore has a bound bit, set at the bind edge and cleared at the push, and
+  only bound slots take part in the compare. Without it a slot reused while
+  its old line serves another port would take that port's data.
+
+  A slot pushed at the edge where the last slot of its ID is released has no
+  predecessor and starts with its predecessor done. The released slot keeps no
+  link to it, because the slot can be reused at once and a link would make two
+  slots wait for each other.
+
+Class allowance
+  Admission keeps one allowance flop per class, loaded at every edge. In each
+  cycle it evaluates the class rule four times from the registered class
+  counts and CSR fields, each time with one entry added to a different class,
+  and the class of the request that commits in that cycle selects which
+  result is loaded. With no commit the counts as registered are used. Frees of
+  the cycle are not subtracted. The arbitration of the next cycle reads only
+  the flops, so no path runs from the CSR fields or the class counts through
+  arbitration to the class counts within one cycle. The flops reset to
+  refuse every class, which costs nothing because the ports are closed after
+  reset. The protected fields change only while the block is quiesced and
+  idle, so the one-cycle delay of a CSR write is never seen by a request.
 
 Opening after reset
   ``lmf_top`` keeps every port closed, ignores back-end returns and credit

@@ -49,6 +49,7 @@ module lmf_rob
     // Freed lines, up to two per bank per cycle
     output logic      [NumSubch-1:0][1:0] free_valid,
     output rob_line_t [NumSubch-1:0][1:0] free_line,
+    output source_t   [NumSubch-1:0][1:0] free_source,
 
     // Status
     output logic empty,
@@ -65,9 +66,7 @@ module lmf_rob
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_present;
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_coh;
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_error;
-  port_index_t                                         owner_port        [NumSubch][RobBankLines];
-  slot_t                                               owner_slot        [NumSubch][RobBankLines];
-  logic          [CohTagWidth-1:0]                     owner_tag         [NumSubch][RobBankLines];
+  logic          [CohTagWidth-1:0]                     owner_tag           [NumSubch][RobBankLines];
 
   // Admission binds
   logic          [   NumSubch-1:0]                     bind_axi;
@@ -79,15 +78,13 @@ module lmf_rob
   logic          [   NumSubch-1:0]                     write_from_return;
   rob_line_t     [   NumSubch-1:0]                     write_line;
   logic          [   NumSubch-1:0]                     write_error;
-  logic          [   NumSubch-1:0]                     write_coh;
-  port_index_t   [   NumSubch-1:0]                     write_port;
-  slot_t         [   NumSubch-1:0]                     write_slot;
+  rob_tag_t      [   NumSubch-1:0]                     write_tag;
   logic          [   NumSubch-1:0]                     fwd_empty;
   logic          [   NumSubch-1:0]                     return_error;
 
   // Ring fills and releases
   logic          [NumAxiPorts-1:0][      NumSubch-1:0] ring_bind_valid;
-  logic          [NumAxiPorts-1:0][      NumSubch-1:0] ring_fill_valid;
+  logic          [NumAxiPorts-1:0][      NumSubch-1:0] ring_fill_hit;
   logic          [NumAxiPorts-1:0]                     ring_empty;
   logic          [NumAxiPorts-1:0]                     release_request;
   logic          [NumAxiPorts-1:0]                     release_no_line;
@@ -112,6 +109,7 @@ module lmf_rob
   // Bank reads
   logic          [   NumSubch-1:0][     NumCopies-1:0] read_valid;
   rob_line_t     [   NumSubch-1:0][     NumCopies-1:0] read_line;
+  source_t       [   NumSubch-1:0][     NumCopies-1:0] read_source;
   line_data_t    [   NumSubch-1:0][     NumCopies-1:0] read_data;
 
   // Output registers
@@ -126,6 +124,7 @@ module lmf_rob
   logic                                                coh_out_error;
   logic          [   NumSubch-1:0][     NumCopies-1:0] free_pending;
   rob_line_t     [   NumSubch-1:0][     NumCopies-1:0] free_pending_line;
+  source_t       [   NumSubch-1:0][     NumCopies-1:0] free_pending_source;
 
   always_comb begin
     for (int subch = 0; subch < NumSubch; subch++) begin
@@ -171,26 +170,16 @@ module lmf_rob
         .read_data        (read_data[subch])
     );
 
-    // Look up the owner of the written line
     assign write_error[subch] = write_from_return[subch] && be_ret[subch].error;
-    assign write_coh[subch]   = line_coh[subch][write_line[subch]];
-    assign write_port[subch]  = owner_port[subch][write_line[subch]];
-    assign write_slot[subch]  = owner_slot[subch][write_line[subch]];
 
-    for (genvar port = 0; port < NumAxiPorts; port++) begin : g_fill
-      assign ring_fill_valid[port][subch] = write_valid[subch] && !write_coh[subch] &&
-          write_port[subch] == port_index_t'(port);
-    end
+    assign write_tag[subch]   = {subch[0], write_line[subch]};
   end
 
   // Order rings
   for (genvar port = 0; port < NumAxiPorts; port++) begin : g_ring
     slot_t [NumSubch-1:0] bind_slot;
-    slot_t [NumSubch-1:0] fill_slot;
-
     for (genvar subch = 0; subch < NumSubch; subch++) begin : g_subch
       assign bind_slot[subch] = alloc[subch].req.slot;
-      assign fill_slot[subch] = write_slot[subch];
     end
 
     lmf_rob_ring #(
@@ -206,9 +195,10 @@ module lmf_rob
         .bind_valid     (ring_bind_valid[port]),
         .bind_slot      (bind_slot),
         .bind_line      (bind_tag),
-        .fill_valid     (ring_fill_valid[port]),
-        .fill_slot      (fill_slot),
+        .fill_valid     (write_valid),
+        .fill_line      (write_tag),
         .fill_error     (write_error),
+        .fill_hit       (ring_fill_hit[port]),
         .release_request(release_request[port]),
         .release_no_line(release_no_line[port]),
         .release_line   (release_line[port]),
@@ -256,16 +246,19 @@ module lmf_rob
   );
 
   always_comb begin
-    read_valid = '0;
-    read_line  = '0;
+    read_valid  = '0;
+    read_line   = '0;
+    read_source = '0;
     if (coh_grant) begin
-      read_valid[coh_bank][0] = 1'b1;
-      read_line[coh_bank][0]  = coh_first[coh_bank];
+      read_valid[coh_bank][0]  = 1'b1;
+      read_line[coh_bank][0]   = coh_first[coh_bank];
+      read_source[coh_bank][0] = SourceCoh;
     end
     for (int port = 0; port < NumAxiPorts; port++) begin
       if (release_grant[port] && !release_no_line[port]) begin
-        read_valid[release_bank[port]][release_copy[port]] = 1'b1;
-        read_line[release_bank[port]][release_copy[port]]  = release_line[port][RobLineWidth-1:0];
+        read_valid[release_bank[port]][release_copy[port]]  = 1'b1;
+        read_line[release_bank[port]][release_copy[port]]   = release_line[port][RobLineWidth-1:0];
+        read_source[release_bank[port]][release_copy[port]] = source_t'(port);
       end
     end
   end
@@ -305,9 +298,7 @@ module lmf_rob
   always_ff @(posedge clk) begin
     for (int subch = 0; subch < NumSubch; subch++) begin
       if (bind_axi[subch] || bind_coh[subch]) begin
-        owner_port[subch][alloc[subch].rob_line] <= port_index_t'(alloc[subch].req.source);
-        owner_slot[subch][alloc[subch].rob_line] <= alloc[subch].req.slot;
-        owner_tag[subch][alloc[subch].rob_line]  <= alloc[subch].req.id;
+        owner_tag[subch][alloc[subch].rob_line] <= alloc[subch].req.id;
       end
     end
   end
@@ -338,10 +329,11 @@ module lmf_rob
       out_meta[port].resp  <= release_resp[port];
       out_meta[port].data  <= '0;
     end
-    coh_out_bank      <= coh_bank;
-    coh_out_tag       <= owner_tag[coh_bank][coh_first[coh_bank]];
-    coh_out_error     <= line_error[coh_bank][coh_first[coh_bank]];
-    free_pending_line <= read_line;
+    coh_out_bank        <= coh_bank;
+    coh_out_tag         <= owner_tag[coh_bank][coh_first[coh_bank]];
+    coh_out_error       <= line_error[coh_bank][coh_first[coh_bank]];
+    free_pending_line   <= read_line;
+    free_pending_source <= read_source;
   end
 
   // Drive the released lines
@@ -360,6 +352,7 @@ module lmf_rob
 
   assign free_valid = free_pending;
   assign free_line = free_pending_line;
+  assign free_source = free_pending_source;
 
   assign empty = &ring_empty && line_busy == '0 && &fwd_empty && out_valid == '0 &&
       !coh_out_valid && free_pending == '0;
@@ -405,6 +398,17 @@ module lmf_rob
     no_double_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         &read_valid[subch] |-> read_line[subch][0] != read_line[subch][1]);
+
+    logic [NumAxiPorts-1:0] fill_hits;
+
+    for (genvar port = 0; port < NumAxiPorts; port++) begin : g_port
+      assign fill_hits[port] = ring_fill_hit[port][subch];
+    end
+
+    write_fills_owner_slot :
+    assert property (@(posedge clk) disable iff (!rst_n) write_valid[subch] |-> $countones(
+        fill_hits
+    ) == (line_coh[subch][write_line[subch]] ? 0 : 1));
   end
 `endif
 

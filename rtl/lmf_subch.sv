@@ -19,6 +19,7 @@ module lmf_subch
     input admit_regs_t admit_regs,
     input sched_regs_t sched_regs,
     input logic [NumAxiPorts-1:0] port_eligible,
+    output logic [NumAxiPorts-1:0] port_admissible,
     input logic [PoolEntries-1:0] qos_urgent,
 
     // Line requests
@@ -50,6 +51,7 @@ module lmf_subch
     // ROB
     input  logic       [1:0] rob_free_valid,
     input  rob_line_t  [1:0] rob_free_line,
+    input  source_t    [1:0] rob_free_source,
     output logic             fwd_valid,
     output rob_line_t        fwd_line,
     output line_data_t       fwd_data,
@@ -66,7 +68,8 @@ module lmf_subch
 
   lookup_t                          lookup;
   lookup_result_t                   lookup_result;
-  logic           [   NumBanks-1:0] bank_axi_full;
+  logic           [   NumBanks-1:0] bank_read_full;
+  logic           [   NumBanks-1:0] bank_write_full;
   logic                             pool_empty;
   logic                             sched_empty;
   logic           [PoolEntries-1:0] select_candidate;
@@ -101,6 +104,7 @@ module lmf_subch
       .rst_n(rst_n),
       .admit_regs(admit_regs),
       .port_eligible(port_eligible),
+      .port_admissible(port_admissible),
       .rd_req_valid(rd_req_valid),
       .rd_req(rd_req),
       .rd_req_pop(rd_req_pop),
@@ -112,10 +116,12 @@ module lmf_subch
       .coh_req_pop(coh_req_pop),
       .lookup(lookup),
       .lookup_result(lookup_result),
-      .bank_axi_full(bank_axi_full),
+      .bank_read_full(bank_read_full),
+      .bank_write_full(bank_write_full),
       .pick(pick),
       .rob_free_valid(rob_free_valid),
       .rob_free_line(rob_free_line),
+      .rob_free_source(rob_free_source),
       .alloc(alloc),
       .class_occupancy(class_occupancy),
       .pool_empty(pool_empty)
@@ -186,7 +192,8 @@ module lmf_subch
       .entry_row_hit(entry_row_hit),
       .entry_bank_ready(entry_bank_ready),
       .entry_last(entry_last),
-      .bank_axi_full(bank_axi_full)
+      .bank_read_full(bank_read_full),
+      .bank_write_full(bank_write_full)
   );
 
   // Scheduler

@@ -89,7 +89,7 @@ void lmf_model_set_sched(int write_high, int write_low, int min_batch, int mode_
                          int bank_gap, int starve_threshold, int wait_limit, int bank_queue_max);
 void lmf_model_set_qos(int prescale, int latency_coh, int latency_rt, int latency_be,
                        int latency_wr);
-void lmf_model_set_rob_limit(int port, int limit);
+void lmf_model_set_rob_lines(int port, int reserve, int cap);
 void lmf_model_set_rt_level(int port, int level);
 
 // AXI handshakes
