@@ -35,6 +35,7 @@ module lmf_sched_starve_formal #(
 
   logic                                         alloc_valid;
   logic [      Entries-1:0]                     entry_valid;
+  logic [      Entries-1:0]                     now_valid;
   logic [      Entries-1:0][ BankIndexBits-1:0] entry_bank;
   logic [      Entries-1:0][       Entries-1:0] older;
   logic [      Entries-1:0]                     starve_urgent;
@@ -98,7 +99,7 @@ module lmf_sched_starve_formal #(
       .entry_forwarded ('0),
       .older           (older),
       .eligible        (eligible),
-      .winner          (winner),
+      .now_valid       (now_valid),
       .bank_picked     (last_pick_valid),
       .bank_pick_entry (last_pick_entry),
       .bank_pick_bank  (last_pick_bank),
@@ -106,8 +107,13 @@ module lmf_sched_starve_formal #(
       .wait_urgent     (wait_urgent)
   );
 
-  // Allocate free entries only
-  assign alloc_valid = alloc_request && !entry_valid[alloc_entry];
+  // Allocate only an entry that was free for a whole cycle
+  // Admission frees an entry from the registered pick and cannot hand it out
+  // while that pick is presented. The counters need that free cycle to clear.
+  assign alloc_valid = alloc_request && !entry_valid[alloc_entry] &&
+      !(last_pick_valid && last_pick_entry == alloc_entry);
+
+  assign now_valid = entry_valid | (Entries'(alloc_valid) << alloc_entry);
 
   // Block the row hits of a bank with a ready starving entry
   always_comb begin
@@ -190,7 +196,7 @@ module lmf_sched_starve_formal #(
           if (passed_now[entry] && !passed_count[entry][CountWidth-1]) begin
             passed_count[entry] <= passed_count[entry] + 1'b1;
           end
-          if (passed_last[entry] && !winner[entry] && !bypass_count[entry][CountWidth-1]) begin
+          if (passed_last[entry] && !bypass_count[entry][CountWidth-1]) begin
             bypass_count[entry] <= bypass_count[entry] + 1'b1;
           end
         end
@@ -229,11 +235,13 @@ module lmf_sched_starve_formal #(
       urgent_wait[entry] <= WaitCountWidth'(Entries - 1));
 
     // Strengthen the induction with the counts it cannot infer
+    // A picked entry keeps its count until the edge after its pick is presented.
     starve_count_matches :
     assert property (@(posedge clk) disable iff (!rst_n)
       entry_valid[entry] ? CountWidth'(u_count.starve_count[entry]) ==
           (bypass_count[entry][CountWidth-1] ? CountWidth'(255) : bypass_count[entry])
-                         : u_count.starve_count[entry] == '0);
+                         : (u_count.starve_count[entry] == '0 ||
+                            (last_pick_valid && last_pick_entry == IndexWidth'(entry))));
 
     passed_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n)
