@@ -681,7 +681,7 @@ Counters (8, 4 banks)   Urgent after at most ``T + 1`` passes       Proved, k-in
                         the pick)
 Credit counter (16, 4)  Count within 0 to ``Max``, no take at       Proved, PDR
                         zero, credits conserved
-Hazard CAM (8)          One tail per line, a tail for every line    Not run until the unit
-                        with a valid entry                          has ``Entries``,
-                                                                    k-induction then
+Hazard CAM (8)          One tail per line, a tail for every line    Proved, k-induction
+                        with a valid entry, under the registered
+                        pick
 ======================  ==========================================  ======================

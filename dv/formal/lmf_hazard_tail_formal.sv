@@ -18,9 +18,10 @@ module lmf_hazard_tail_formal
     input logic    [AxiIdWidth-1:0] lookup_id,
     input logic    [IndexWidth-1:0] lookup_entry,
 
-    // Pick from the scheduler
-    input logic                  pick_request,
-    input logic [IndexWidth-1:0] pick_entry,
+    // Select stage of the scheduler
+    input logic                  select_request,
+    input logic [IndexWidth-1:0] select_entry,
+    input logic [   Entries-1:0] select_candidate,
 
     // Write data and urgency
     input logic [Entries-1:0] data_complete,
@@ -32,7 +33,7 @@ module lmf_hazard_tail_formal
   logic                                      rst_n = 1'b0;
   lookup_t                                   lookup;
   lookup_result_t                            lookup_result;
-  pick_t                                     pick_now;
+  pick_t                                     pick;
   logic           [Entries-1:0]              blocked;
   logic           [Entries-1:0]              pinned;
   logic           [Entries-1:0]              merge_pending;
@@ -41,7 +42,9 @@ module lmf_hazard_tail_formal
   logic           [Entries-1:0]              held_write;
   logic           [Entries-1:0]              held_forwarded;
   entry_t         [Entries-1:0]              held_source;
-  logic                                      pick_allowed;
+  logic           [Entries-1:0]              picked_now;
+  logic                                      select_allowed;
+  logic                                      select_valid;
   logic                                      allocate;
   logic           [Entries-1:0][Entries-1:0] older;
 
@@ -64,6 +67,7 @@ module lmf_hazard_tail_formal
   logic           [Entries-1:0]              record_sound;
   logic           [Entries-1:0]              age_sound;
   logic           [Entries-1:0]              line_sound;
+  logic                                      pick_sound;
 
   // Hold reset for the first cycle
   always_ff @(posedge clk) rst_n <= 1'b1;
@@ -75,7 +79,8 @@ module lmf_hazard_tail_formal
       .rst_n            (rst_n),
       .lookup           (lookup),
       .lookup_result    (lookup_result),
-      .pick_now         (pick_now),
+      .pick             (pick),
+      .select_candidate (select_candidate),
       .data_complete    (data_complete),
       .complete_now     (complete_now),
       .all_bytes        (all_bytes),
@@ -114,27 +119,40 @@ module lmf_hazard_tail_formal
 
   assign allocate = lookup.valid && !lookup_result.merge;
 
-  // Pick as the scheduler may: a held, unblocked entry, and a write only when no read
-  // is pinned to it and its merged data is complete
-  assign pick_allowed = held[pick_entry] && !blocked[pick_entry] &&
-      (!held_write[pick_entry] || (!pinned[pick_entry] &&
-      (!merge_pending[pick_entry] || complete_now[pick_entry])));
-
+  // Decode the registered pick
   always_comb begin
-    pick_now              = '0;
-    pick_now.valid        = pick_request && pick_allowed;
-    pick_now.entry        = entry_t'(pick_entry);
-    pick_now.write        = held_write[pick_entry];
-    pick_now.forwarded    = held_forwarded[pick_entry];
-    pick_now.source_entry = held_source[pick_entry];
+    picked_now = '0;
+    if (pick.valid) picked_now[pick.entry] = 1'b1;
   end
 
-  // Track the entries that admission has handed out
+  // Select as the scheduler may: a held, unblocked candidate that the pick does not
+  // name, and a write only when no read is pinned to it and no merge is pending
+  assign select_allowed = held[select_entry] && !picked_now[select_entry] &&
+      select_candidate[select_entry] && !blocked[select_entry] &&
+      (!held_write[select_entry] || (!pinned[select_entry] && !merge_pending[select_entry]));
+
+  assign select_valid = select_request && select_allowed;
+
+  // Register the pick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick <= '0;
+    end else begin
+      pick              <= '0;
+      pick.valid        <= select_valid;
+      pick.entry        <= entry_t'(select_entry);
+      pick.write        <= held_write[select_entry];
+      pick.forwarded    <= held_forwarded[select_entry];
+      pick.source_entry <= held_source[select_entry];
+    end
+  end
+
+  // Track the entries that admission has handed out, freed by the registered pick
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held <= '0;
     end else begin
-      if (pick_now.valid) held[pick_entry] <= 1'b0;
+      if (pick.valid) held[pick.entry] <= 1'b0;
       if (allocate) held[lookup_entry] <= 1'b1;
     end
   end
@@ -193,6 +211,15 @@ module lmf_hazard_tail_formal
     end
   end
 
+  // Check that the pick still names an entry it may take
+  always_comb begin
+    pick_sound = !pick.valid || (pick.entry < entry_t'(Entries) && held[pick.entry] &&
+        !blocked[pick.entry] && pick.write == held_write[pick.entry] &&
+        pick.forwarded == held_forwarded[pick.entry] &&
+        pick.source_entry == held_source[pick.entry] &&
+        (!pick.write || (!pinned[pick.entry] && !merge_pending[pick.entry])));
+  end
+
   // Check that the age order is transitive over the held entries
   always_comb begin
     for (int first = 0; first < Entries; first++) begin
@@ -226,6 +253,7 @@ module lmf_hazard_tail_formal
       pins_counted : assert (pins_sound == '1);
       records_match : assert (record_sound == '1);
       age_order : assert (age_sound == '1);
+      pick_takeable : assert (pick_sound);
     end
   end
 
