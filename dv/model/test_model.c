@@ -340,9 +340,9 @@ static void test_order_rules(void) {
   lmf_model_init(0, 6);
   lmf_model_set_class(LMF_CLASS_BE, 1, 5);
   for (int line = 0; line < 12; line++) {
-    lmf_model_ar(0, 1, (LINE + 2 * (uint64_t)line) << 6, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100 + line);
-    lmf_model_admit(0, line, LMF_CLASS_BE, 0, LINE + 2 * (uint64_t)line, 0, 0, 0, 0, line, 1,
-                    101 + line);
+    uint64_t own_bank = LINE + ((uint64_t)line << 7);
+    lmf_model_ar(0, 1, (int64_t)(own_bank << 6), 0, 6, LMF_BURST_INCR, 0, 2, 0, 100 + line);
+    lmf_model_admit(0, line, LMF_CLASS_BE, 0, (int64_t)own_bank, 0, 0, 0, 0, line, 1, 101 + line);
   }
   lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 150);
   EXPECT(lmf_model_error_count() == 6);
