@@ -965,7 +965,9 @@ static int group_buffered_by(const struct req *target, uint64_t cycle) {
 
 // Check the merge and forward conditions of Ordering, Merging and Forwarding. A merge or
 // forward that is refused here is an error at once. One that must happen is recorded on
-// the target and judged at its pick, once it is known that the lookup still saw it.
+// the target and judged at its pick, once it is known that the lookup still saw it. The
+// select candidates are not visible, so a merge or forward is demanded only where the target
+// was surely not a candidate in the lookup cycle.
 static int check_merge_forward(int subch_index, struct req *req, struct req *tail,
                                uint64_t cycle) {
   const char *where = lmf_where_subch(subch_index);
@@ -980,11 +982,16 @@ static int check_merge_forward(int subch_index, struct req *req, struct req *tai
                          "non-modifiable write merged into entry %d of line 0x%llx "
                          "(Interface specification, Ordering)",
                          target->entry, (unsigned long long)req->line_addr);
-    if (target->pins > 0)
+    if (target->pins > 0 || (target->unpin_cycle && target->unpin_cycle + LMF_UNPIN_LAG > lookup))
       errors += lmf_fail(cycle, where,
-                         "write merged into entry %d of line 0x%llx while %d forwarded reads pin "
+                         "write merged into entry %d of line 0x%llx while a forwarded read pinned "
                          "it (Ordering, Merging)",
-                         target->entry, (unsigned long long)req->line_addr, target->pins);
+                         target->entry, (unsigned long long)req->line_addr);
+    if (req->source < LMF_PORTS && target->source == LMF_SOURCE_COH)
+      errors += lmf_fail(cycle, where,
+                         "AXI write merged into coherent write entry %d of line 0x%llx "
+                         "(Ordering, Merging)",
+                         target->entry, (unsigned long long)req->line_addr);
     if (lmf_surely_starved(target, lookup - LMF_URGENT_SLACK))
       errors += lmf_fail(cycle, where,
                          "write merged into starvation-urgent entry %d of line 0x%llx "
@@ -1017,6 +1024,7 @@ static int check_merge_forward(int subch_index, struct req *req, struct req *tai
     return errors;
   if (!group_buffered_by(tail, lookup) || tail->bypasses >= lmf_state.starve_threshold)
     return errors;
+  if (!lmf_surely_not_candidate(&lmf_state.subch[subch_index], tail, lookup)) return errors;
   if (req->write) {
     if (tail->pins > 0 || (tail->unpin_cycle && tail->unpin_cycle + LMF_UNPIN_LAG > lookup))
       return errors;

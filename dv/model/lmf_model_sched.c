@@ -53,17 +53,9 @@ static int bank_ready_since(const struct subch_state *subch, const struct req *r
   int rank = req->dram.rank;
   if (subch->refresh_high[rank]) return 0;
 
-  // Add a refresh that overlaps the busy time, because the specification leaves open
-  // whether the countdown runs during refresh
   if (bank->events > 0) {
     const struct bank_event *newest = &bank->history[(bank->events - 1) % LMF_BANK_HISTORY];
-    uint64_t ready = newest->cycle + (uint64_t)newest->busy;
-    if (subch->refresh_ever[rank] && subch->refresh_fall[rank] >= newest->cycle &&
-        subch->refresh_rise[rank] <= ready)
-      ready += subch->refresh_fall[rank] - (subch->refresh_rise[rank] > newest->cycle
-                                                ? subch->refresh_rise[rank]
-                                                : newest->cycle);
-    if (ready + LMF_BANK_MARGIN > from) return 0;
+    if (newest->cycle + (uint64_t)newest->busy + LMF_BANK_MARGIN > from) return 0;
   }
   if (subch->refresh_ever[rank] && subch->refresh_fall[rank] + LMF_BANK_MARGIN > from) return 0;
   if (bank->picked_ever && bank->last_pick + (uint64_t)lmf_state.bank_gap + LMF_BANK_MARGIN > from)
@@ -74,18 +66,47 @@ static int bank_ready_since(const struct subch_state *subch, const struct req *r
 // ---------------------------------------------------------------------------
 // Rules that move with the pick pipeline
 
-// Interface specification, Requests from one port: B is the first port event that shows a
-// write's data in the write buffer, and the write is eligible from the cycle after its last
-// beat. Coherent write data passes the same write port with no port event to show it, so it
-// is never known.
+// B is the first port event that shows a write's last beat in the write buffer. The select
+// stage can pick the write in the cycle after that beat, so its pick event comes one cycle
+// after B at the earliest. Coherent write data shows no port event and is never known.
 uint64_t lmf_write_eligible_from(const struct req *req) {
   if (req->source == LMF_SOURCE_COH || !req->buffered_cycle) return 0;
   return req->buffered_cycle + LMF_WBUF_LAG;
 }
 
-// Ordering, Same-line chains: a lookup in the cycle of a pick treats the picked entry as gone.
-// Both cycles are event cycles, one after the pick and one after the lookup.
+// A lookup finds the entry usable as a merge or forward target only when the entry's select
+// cycle comes after the lookup. In the select cycle itself the entry is still in the CAM but
+// is a select candidate. Both arguments are event cycles, one after the select and one after
+// the lookup.
 int lmf_lookup_sees(uint64_t pick_cycle, uint64_t admit_cycle) { return pick_cycle > admit_cycle; }
+
+// Tell whether the write was surely not a select candidate in the lookup cycle. An entry is
+// a candidate from three cycles after it qualifies on its own allocation, on the release of
+// its line predecessor (pick event plus two) or on a ready bank, so each of these that had
+// not happened in time rules it out.
+int lmf_surely_not_candidate(const struct subch_state *subch, const struct req *req,
+                             uint64_t lookup) {
+  const struct bank_state *bank = &subch->bank[req->bank];
+  int rank = req->dram.rank;
+
+  // Allocated too recently
+  if (req->admit_cycle + 2 > lookup) return 1;
+
+  // Line predecessor not yet released
+  for (const struct req *older = req->line_prev; older; older = older->line_prev)
+    if (lmf_backend_bound(older) && (!older->picked || older->pick_cycle + 2 >= lookup)) return 1;
+
+  // Bank busy by its newest event from before the qualify cycle until after the lookup
+  if (bank->events > 0) {
+    const struct bank_event *newest = &bank->history[(bank->events - 1) % LMF_BANK_HISTORY];
+    if (newest->cycle + LMF_BANK_MARGIN <= lookup &&
+        newest->cycle + (uint64_t)newest->busy >= lookup + 2)
+      return 1;
+  }
+
+  // Rank in refresh from before the qualify cycle through the lookup
+  return subch->refresh_high[rank] && subch->refresh_rise[rank] + LMF_BANK_MARGIN <= lookup;
+}
 
 // Decide whether the entry was eligible for the whole window, as far as the model can tell,
 // leaving out the mode. A pick to the entry's own bank proves that bank ready, so the caller
@@ -104,7 +125,8 @@ int lmf_surely_eligible(const struct subch_state *subch, const struct req *req, 
       data_from = lmf_write_eligible_from(merge);
       if (!data_from || data_from > from) return 0;
     }
-    if (req->pins > 0 || (req->unpin_cycle && req->unpin_cycle + LMF_BANK_MARGIN > from)) return 0;
+    if (req->pins > 0 || (req->unpin_cycle && req->unpin_cycle + LMF_UNPIN_LAG + 1 > from))
+      return 0;
   }
   return bank_known_ready || bank_ready_since(subch, req, from);
 }
@@ -474,6 +496,17 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
   if (req->write && req->pins > 0)
     errors += lmf_fail(cycle, where, "write entry %d picked while %d forwarded reads pin it", entry,
                        req->pins);
+  if (req->write && req->unpin_cycle && req->unpin_cycle + LMF_UNPIN_LAG + 1 > (uint64_t)cycle)
+    errors += lmf_fail(cycle, where,
+                       "write entry %d picked one cycle after its last forwarded read "
+                       "(Ordering, Forwarding)",
+                       entry);
+  for (const struct req *merge = req->merges; merge; merge = merge->merge_next)
+    if (merge->admit_cycle + 2 > (uint64_t)cycle)
+      errors += lmf_fail(cycle, where,
+                         "write entry %d picked in the cycle after a merge into it was looked up "
+                         "(Ordering, Merging)",
+                         entry);
   if (req->write && !lmf_group_complete_by(req, (uint64_t)cycle))
     errors +=
         lmf_fail(cycle, where, "write entry %d (line 0x%llx) picked before its data was complete",

@@ -12,8 +12,8 @@
 #define LMF_BANK_MARGIN 4
 #define LMF_R_BUFFER_SLACK 8
 #define LMF_BANK_HISTORY 4
-#define LMF_WBUF_LAG 2
-#define LMF_UNPIN_LAG 3
+#define LMF_WBUF_LAG 1
+#define LMF_UNPIN_LAG 1
 #define LMF_URGENT_SLACK 2
 #define LMF_MODE_SLACK 4
 #define LMF_COH_DATA_SLACK 16
@@ -320,6 +320,8 @@ void lmf_count_waits(uint64_t from, uint64_t to);
 // Rules that follow the pick pipeline and the write buffer
 uint64_t lmf_write_eligible_from(const struct req *req);
 int lmf_lookup_sees(uint64_t pick_cycle, uint64_t admit_cycle);
+int lmf_surely_not_candidate(const struct subch_state *subch, const struct req *req,
+                             uint64_t lookup);
 int lmf_surely_eligible(const struct subch_state *subch, const struct req *req, uint64_t from,
                         int bank_known_ready);
 int lmf_surely_starved(const struct req *req, uint64_t from);

@@ -266,8 +266,8 @@ static void test_merge_and_forward(void) {
   lmf_model_ar(1, 9, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 123);
   lmf_model_admit(0, 6, LMF_CLASS_BE, 1, LINE, 0, 0, 1, 5, 7, 9, 125);
   lmf_model_pick(0, 6, LMF_TIER_HIT, 1, 0, 130);
-  lmf_model_pick(0, 5, LMF_TIER_REST, 0, 1, 131);
-  command(1, 0, &full, 131);
+  lmf_model_pick(0, 5, LMF_TIER_REST, 0, 1, 134);
+  command(1, 0, &full, 134);
   fill(&read_back, full_bytes, 0);
   EXPECT(lmf_model_r(1, 9, read_back.data, LMF_RESP_OKAY, 1, 135) == 0);
   lmf_model_b(0, 9, LMF_RESP_OKAY, 136);
@@ -446,20 +446,53 @@ static void test_flow_rules(void) {
   lmf_model_be_ret(0, 0, full.data, 0, 120);
   EXPECT(lmf_model_coh_rsp(LMF_COH_WRITE_ACK, 2, zero.data, 0, 150) == 1);
 
-  // A complete write that could take a merge is passed by a second write
-  lmf_model_init(0, 13);
+  // Pass a complete write with a second write, its bank busy and then ready
   pattern(bytes, 0x44);
   fill(&full, bytes, ~0ull);
+  for (int busy = 1; busy >= 0; busy--) {
+    lmf_model_init(0, 13);
+    lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+    lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
+    lmf_model_w(0, full.data, full.mask, 1, 103);
+    if (busy) lmf_model_be_evt(0, 0, 2, 0, 0, 0, 40, 104);
+    lmf_model_b(0, 1, LMF_RESP_OKAY, 106);
+    lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 110);
+    lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 112);
+    lmf_model_w(1, full.data, full.mask, 1, 113);
+    EXPECT(lmf_model_error_count() == 0);
+    lmf_model_pick(0, 0, LMF_TIER_REST, 0, 1, 150);
+    EXPECT(lmf_model_error_count() == busy);
+  }
+
+  // Merge an AXI write into a coherent write
+  lmf_model_init(0, 16);
+  lmf_model_coh_credit(1, 0, 0, 98);
+  lmf_model_coh_req(LMF_COH_WRITE_FULL, 1, LINE, full.data, full.mask, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_COH, 3, LINE, 1, 0, 0, 0, 0, 1, 102);
+  lmf_model_aw(0, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 104);
+  EXPECT(lmf_model_admit(0, 1, LMF_CLASS_WR, 0, LINE, 1, 1, 0, 0, 0, 2, 106) == 1);
+
+  // Pick a merge target in the cycle after the merge's lookup
+  lmf_model_init(0, 17);
   lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
   lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
   lmf_model_w(0, full.data, full.mask, 1, 103);
   lmf_model_b(0, 1, LMF_RESP_OKAY, 106);
-  lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 110);
-  lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 112);
-  lmf_model_w(1, full.data, full.mask, 1, 113);
-  EXPECT(lmf_model_error_count() == 0);
-  lmf_model_pick(0, 0, LMF_TIER_REST, 0, 1, 130);
-  EXPECT(lmf_model_error_count() == 1);
+  lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 107);
+  lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 1, 0, 0, 0, 2, 109);
+  lmf_model_w(1, full.data, full.mask, 1, 109);
+  EXPECT(lmf_model_pick(0, 0, LMF_TIER_REST, 0, 1, 110) == 1);
+
+  // Pick a pinned write in the cycle after its forwarded read
+  lmf_model_init(0, 18);
+  lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
+  lmf_model_w(0, full.data, full.mask, 1, 103);
+  lmf_model_b(0, 1, LMF_RESP_OKAY, 106);
+  lmf_model_ar(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 107);
+  lmf_model_admit(0, 1, LMF_CLASS_BE, 1, LINE, 0, 0, 1, 0, 1, 2, 109);
+  lmf_model_pick(0, 1, LMF_TIER_HIT, 1, 0, 114);
+  EXPECT(lmf_model_pick(0, 0, LMF_TIER_REST, 0, 1, 115) == 1);
 
   // A merge into a pinned write, and an urgent pick with no source of urgency
   lmf_model_init(0, 14);
