@@ -58,6 +58,7 @@ package lmf_tests_pkg;
   `include "wr_reuse_forward.svh"
   `include "bank_cap_race.svh"
   `include "coh_merge_edge.svh"
+  `include "coh_axi_merge.svh"
   `include "select_data_complete.svh"
   `include "fwd_select_candidate.svh"
   `include "merge_select_candidate.svh"
@@ -282,6 +283,10 @@ package lmf_tests_pkg;
       end
       "coh_merge_edge": begin
         coh_merge_edge_test test = new();
+        return test;
+      end
+      "coh_axi_merge": begin
+        coh_axi_merge_test test = new();
         return test;
       end
       "select_data_complete": begin
