@@ -361,6 +361,14 @@ cycle and its admission three cycles later.
      - The merge rule, data of both writes in admission order, and every
        request answered within 3,000 cycles. Fails when no coherent write
        merges. Default build only
+   * - coh_axi_merge
+     - A coherent WriteFull or WritePartial to a line, then 0 to 10 cycles
+       later an AXI write to the line (W data 0 to 40 cycles late) and a
+       read of the line
+     - No admit event shows an AXI write merged into a coherent write, the
+       read and a read-back return the writes in admission order, every
+       request is answered within 3,000 cycles and every coherent write is
+       dispatched within 256 cycles of its admission. Default build only
    * - select_data_complete
      - A full or partial write whose only beat is held 0 to 8 cycles, into
        an idle block, three rounds
