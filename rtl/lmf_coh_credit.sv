@@ -26,34 +26,55 @@ module lmf_coh_credit
     // Grant pulse to the home node
     output logic grant,
 
-    // Completions
-    input logic [1:0] entries_freed,
-    input logic       ack_sent,
-    input logic       released,
+    // Coherent write allocation
+    input logic                     write_alloc,
+    input logic   [CohTagWidth-1:0] write_alloc_tag,
+    input entry_t                   write_alloc_entry,
+    input logic                     write_alloc_merged,
+
+    // Registered pick of an entry that holds a coherent write
+    input logic   write_picked,
+    input entry_t write_picked_entry,
+
+    // WriteAck sent
+    input logic                     ack_sent,
+    input logic   [CohTagWidth-1:0] ack_sent_tag,
+    input entry_t                   ack_sent_entry,
+    input logic                     ack_sent_merged,
+
+    // Reads and answers beyond capacity
+    input logic released,
 
     // Status
     output logic all_held,
     output logic outstanding
 );
 
-  localparam int unsigned BalanceWidth = CountWidth + 2;
+  localparam int unsigned TagCount = 2 ** CohTagWidth;
 
-  typedef logic signed [BalanceWidth-1:0] balance_t;
+  typedef logic [CohTagWidth-1:0] tag_t;
 
-  logic     [CountWidth-1:0] held;
-  logic     [CountWidth-1:0] home;
-  logic     [CountWidth-1:0] in_use;
-  balance_t                  balance;
-  balance_t                  balance_next;
-  logic                      home_left;
-  logic                      return_taken;
-  logic                      grant_now;
-  logic     [           1:0] paired;
-  logic     [           2:0] release_total;
+  logic   [ CountWidth-1:0] held;
+  logic   [ CountWidth-1:0] home;
+  logic   [ CountWidth-1:0] in_use;
+  logic                     home_left;
+  logic                     return_taken;
+  logic                     grant_now;
 
-  function automatic balance_t at_most_zero(balance_t value);
-    return (value < 0) ? value : '0;
-  endfunction
+  tag_t   [PoolEntries-1:0] entry_tag;
+  logic                     pick_event;
+  entry_t                   pick_entry;
+  tag_t                     pick_tag;
+  logic                     ack_event;
+  tag_t                     ack_tag;
+  entry_t                   ack_entry;
+  logic                     ack_merged;
+  logic   [   TagCount-1:0] tag_picked;
+  logic   [PoolEntries-1:0] entry_acked;
+  logic                     same_write;
+  logic                     pick_done;
+  logic                     ack_done;
+  logic   [            2:0] release_total;
 
   // Check the home node's credit for a request, then for a return
   assign accept = request && (home != '0);
@@ -64,29 +85,79 @@ module lmf_coh_credit
   // Grant one held credit per cycle while open and not quiesced
   assign grant_now = open && !quiesce && (held != '0);
 
-  // Pair write entry frees with sent acknowledgements. A coherent write holds
-  // its credit until both its entry and its WriteAck are gone, which keeps
-  // the acknowledgement queue within the credits. Frees and acks are paired
-  // by count, so a credit comes back once as many of each have happened.
-  assign balance_next = balance + balance_t'(entries_freed) - balance_t'(ack_sent);
-  assign paired = 2'(balance_t'(ack_sent) + at_most_zero(balance_next) - at_most_zero(balance));
+  // Keep the tag of each entry that holds a coherent write
+  always_ff @(posedge clk) begin
+    if (write_alloc && !write_alloc_merged) begin
+      entry_tag[write_alloc_entry] <= write_alloc_tag;
+    end
+  end
 
-  assign release_total = 3'(released) + 3'(paired);
+  // Register the pick and the WriteAck with their tag and entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_event <= 1'b0;
+      ack_event  <= 1'b0;
+    end else begin
+      pick_event <= write_picked;
+      ack_event  <= ack_sent;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_entry <= write_picked_entry;
+    pick_tag   <= entry_tag[write_picked_entry];
+    ack_tag    <= ack_sent_tag;
+    ack_entry  <= ack_sent_entry;
+    ack_merged <= ack_sent_merged;
+  end
+
+  // A write's credit is due at the later of its pick and its WriteAck. The
+  // first of the two is marked on the resource still held after it: a pick
+  // marks the tag, which the home node keeps until the WriteAck, and a WriteAck
+  // marks the entry, which stays taken until the pick. Keying both on the tag
+  // fails, because the home node may reuse a tag once it has its WriteAck.
+  // A merged write gave its entry up at allocation, so its WriteAck is last.
+  assign same_write = pick_event && ack_event && !ack_merged && (pick_entry == ack_entry);
+  assign pick_done  = pick_event && (entry_acked[pick_entry] || same_write);
+  assign ack_done   = ack_event && !same_write && (ack_merged || tag_picked[ack_tag]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_picked  <= '0;
+      entry_acked <= '0;
+    end else begin
+      if (pick_event && !same_write) begin
+        if (entry_acked[pick_entry]) begin
+          entry_acked[pick_entry] <= 1'b0;
+        end else begin
+          tag_picked[pick_tag] <= 1'b1;
+        end
+      end
+      if (ack_event && !ack_merged && !same_write) begin
+        if (tag_picked[ack_tag]) begin
+          tag_picked[ack_tag] <= 1'b0;
+        end else begin
+          entry_acked[ack_entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count the credits due this cycle
+  assign release_total = 3'(released) + 3'(pick_done) + 3'(ack_done);
 
   // Move the counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held    <= CountWidth'(Credits);
-      home    <= '0;
-      in_use  <= '0;
-      balance <= '0;
-      grant   <= 1'b0;
+      held   <= CountWidth'(Credits);
+      home   <= '0;
+      in_use <= '0;
+      grant  <= 1'b0;
     end else begin
       held <= held - CountWidth'(grant_now) + CountWidth'(release_total) +
           CountWidth'(return_taken);
       home <= home + CountWidth'(grant_seen) - CountWidth'(accept) - CountWidth'(return_taken);
       in_use <= in_use + CountWidth'(accept) - CountWidth'(release_total);
-      balance <= balance_next;
       grant <= grant_now;
     end
   end
@@ -98,32 +169,97 @@ module lmf_coh_credit
 `ifndef SYNTHESIS
   int total;
 
+  // Number every coherent write at allocation and mark its entry free and its
+  // WriteAck by that number, apart from the tag and entry marks above. The
+  // number wraps at SerialWindow, far beyond the writes allocated while one
+  // write holds its credit.
+  localparam int unsigned SerialWidth = 12;
+  localparam int unsigned SerialWindow = 2 ** SerialWidth;
+
+  typedef logic [SerialWidth-1:0] serial_t;
+
+  serial_t                    serial;
+  serial_t [ PoolEntries-1:0] entry_serial;
+  serial_t [    TagCount-1:0] tag_serial;
+  logic    [SerialWindow-1:0] freed;
+  logic    [SerialWindow-1:0] acked;
+  serial_t                    pick_serial;
+  serial_t                    ack_serial;
+
   assign total = int'(held) + int'(home) + int'(in_use) + int'(grant) + int'(grant_seen);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serial <= '0;
+      freed  <= '0;
+      acked  <= '0;
+    end else begin
+      if (write_picked) begin
+        freed[entry_serial[write_picked_entry]] <= 1'b1;
+      end
+      if (ack_sent) begin
+        acked[tag_serial[ack_sent_tag]] <= 1'b1;
+      end
+      if (write_alloc) begin
+        serial <= serial + 1'b1;
+        tag_serial[write_alloc_tag] <= serial;
+        freed[serial] <= write_alloc_merged;
+        acked[serial] <= 1'b0;
+        if (!write_alloc_merged) begin
+          entry_serial[write_alloc_entry] <= serial;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick_serial <= entry_serial[write_picked_entry];
+    ack_serial  <= tag_serial[ack_sent_tag];
+  end
 
   a_held_range :
   assert property (@(posedge clk) disable iff (!rst_n) held <= CountWidth'(Credits))
-  else $error("lmf_coh_credit: %0d credits held at the block", held);
+  else $error("lmf_coh_credit: %0d credits held at the block", $sampled(held));
 
   a_home_range :
   assert property (@(posedge clk) disable iff (!rst_n) home <= CountWidth'(Credits))
-  else $error("lmf_coh_credit: %0d credits at the home node", home);
+  else $error("lmf_coh_credit: %0d credits at the home node", $sampled(home));
 
   a_in_use_range :
   assert property (@(posedge clk) disable iff (!rst_n) in_use <= CountWidth'(Credits))
-  else $error("lmf_coh_credit: %0d credits in use", in_use);
+  else $error("lmf_coh_credit: %0d credits in use", $sampled(in_use));
 
   a_credits_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) total == Credits)
-  else $error("lmf_coh_credit: credits add up to %0d", total);
+  else $error("lmf_coh_credit: credits add up to %0d", $sampled(total));
 
   a_release_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) int'(release_total) <= int'(in_use))
-  else $error("lmf_coh_credit: %0d credits released with %0d in use", release_total, in_use);
+  else $error("lmf_coh_credit: %0d credits released beyond those in use", $sampled(release_total));
 
-  a_balance_range :
+  a_pick_release_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (balance <= balance_t'(Credits)) && (balance >= -balance_t'(Credits)))
-  else $error("lmf_coh_credit: write balance %0d out of range", balance);
+      pick_done |-> freed[pick_serial] && acked[pick_serial])
+  else $error("lmf_coh_credit: tag %0h released at its pick, not acked", $sampled(pick_tag));
+
+  a_ack_release_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_done |-> freed[ack_serial] && acked[ack_serial])
+  else $error("lmf_coh_credit: tag %0h released at its WriteAck, not freed", $sampled(ack_tag));
+
+  a_marks_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_event && ack_event && !ack_merged |-> (pick_entry == ack_entry) == (pick_tag == ack_tag))
+  else $error("lmf_coh_credit: pick and WriteAck disagree on tag %0h", $sampled(ack_tag));
+
+  // The mark of the write before can still be clearing in the allocation cycle.
+  a_alloc_unmarked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_alloc |->
+      (!tag_picked[write_alloc_tag] || (ack_event && ack_tag == write_alloc_tag)) &&
+      (write_alloc_merged || !entry_acked[write_alloc_entry] ||
+       (pick_event && pick_entry == write_alloc_entry)))
+  else $error("lmf_coh_credit: tag %0h allocated over a credit mark", $sampled(write_alloc_tag));
 `endif
 
 endmodule

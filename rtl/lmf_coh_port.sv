@@ -108,17 +108,20 @@ module lmf_coh_port
   logic        [NumSubch-1:0]                  coh_alloc;
   logic        [NumSubch-1:0]                  coh_alloc_write;
   logic        [NumSubch-1:0][PoolEntries-1:0] write_entry;
-  logic        [NumSubch-1:0]                  merge_freed;
   logic        [NumSubch-1:0]                  pick_freed;
-  logic        [NumSubch-1:0][            1:0] entries_freed;
 
   // Responses and credits
   logic        [TagCount-1:0]                  read_subch;
   logic                                        error_valid;
   logic        [NumSubch-1:0]                  ack_valid;
   tag_t        [NumSubch-1:0]                  ack_tag;
+  entry_t      [NumSubch-1:0]                  ack_entry;
+  logic        [NumSubch-1:0]                  ack_merged;
   logic        [NumSubch-1:0]                  released;
   logic        [NumSubch-1:0]                  ack_sent;
+  tag_t        [NumSubch-1:0]                  ack_sent_tag;
+  entry_t      [NumSubch-1:0]                  ack_sent_entry;
+  logic        [NumSubch-1:0]                  ack_sent_merged;
   logic                                        rsp_pending;
   logic        [NumSubch-1:0]                  all_held;
   logic        [NumSubch-1:0]                  outstanding;
@@ -164,21 +167,29 @@ module lmf_coh_port
     lmf_coh_credit #(
         .Cfg(Cfg)
     ) u_credit (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .open          (open),
-        .quiesce       (quiesce),
-        .request       (subch_request[subch]),
-        .credit_return (sample_return[subch]),
-        .grant_seen    (sample_grant[subch]),
-        .accept        (subch_accept[subch]),
-        .protocol_error(subch_error[subch]),
-        .grant         (coh_credit_grant[subch]),
-        .entries_freed (entries_freed[subch]),
-        .ack_sent      (ack_sent[subch]),
-        .released      (released[subch]),
-        .all_held      (all_held[subch]),
-        .outstanding   (outstanding[subch])
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .open              (open),
+        .quiesce           (quiesce),
+        .request           (subch_request[subch]),
+        .credit_return     (sample_return[subch]),
+        .grant_seen        (sample_grant[subch]),
+        .accept            (subch_accept[subch]),
+        .protocol_error    (subch_error[subch]),
+        .grant             (coh_credit_grant[subch]),
+        .write_alloc       (coh_alloc_write[subch]),
+        .write_alloc_tag   (ack_tag[subch]),
+        .write_alloc_entry (ack_entry[subch]),
+        .write_alloc_merged(ack_merged[subch]),
+        .write_picked      (pick_freed[subch]),
+        .write_picked_entry(pick[subch].entry),
+        .ack_sent          (ack_sent[subch]),
+        .ack_sent_tag      (ack_sent_tag[subch]),
+        .ack_sent_entry    (ack_sent_entry[subch]),
+        .ack_sent_merged   (ack_sent_merged[subch]),
+        .released          (released[subch]),
+        .all_held          (all_held[subch]),
+        .outstanding       (outstanding[subch])
     );
   end
 
@@ -258,11 +269,11 @@ module lmf_coh_port
   // Track the entries that hold coherent writes
   always_comb begin
     for (int subch = 0; subch < NumSubch; subch++) begin
-      merge_freed[subch] = coh_alloc_write[subch] && alloc[subch].merged;
       pick_freed[subch] = pick[subch].valid && write_entry[subch][pick[subch].entry];
-      entries_freed[subch] = 2'(merge_freed[subch]) + 2'(pick_freed[subch]);
       ack_valid[subch] = coh_alloc_write[subch];
       ack_tag[subch] = tag_t'(alloc[subch].req.id);
+      ack_entry[subch] = alloc[subch].entry;
+      ack_merged[subch] = alloc[subch].merged;
     end
   end
 
@@ -288,25 +299,30 @@ module lmf_coh_port
       .Cfg(Cfg),
       .coh_rsp_t(coh_rsp_t)
   ) u_rsp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .line_valid   (line_valid),
-      .line_tag     (line_tag),
-      .line_data    (line_data),
-      .line_error   (line_error),
-      .line_subch   (read_subch[line_tag]),
-      .line_hold    (line_hold),
-      .error_valid  (error_valid),
-      .error_write  (sample_write),
-      .error_tag    (sample_req.tag),
-      .error_subch  (map_subch),
-      .ack_valid    (ack_valid),
-      .ack_tag      (ack_tag),
-      .coh_rsp_valid(coh_rsp_valid),
-      .coh_rsp      (coh_rsp),
-      .released     (released),
-      .ack_sent     (ack_sent),
-      .pending      (rsp_pending)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .line_valid     (line_valid),
+      .line_tag       (line_tag),
+      .line_data      (line_data),
+      .line_error     (line_error),
+      .line_subch     (read_subch[line_tag]),
+      .line_hold      (line_hold),
+      .error_valid    (error_valid),
+      .error_write    (sample_write),
+      .error_tag      (sample_req.tag),
+      .error_subch    (map_subch),
+      .ack_valid      (ack_valid),
+      .ack_tag        (ack_tag),
+      .ack_entry      (ack_entry),
+      .ack_merged     (ack_merged),
+      .coh_rsp_valid  (coh_rsp_valid),
+      .coh_rsp        (coh_rsp),
+      .released       (released),
+      .ack_sent       (ack_sent),
+      .ack_sent_tag   (ack_sent_tag),
+      .ack_sent_entry (ack_sent_entry),
+      .ack_sent_merged(ack_sent_merged),
+      .pending        (rsp_pending)
   );
 
   // Report errors with the request's line, zero for a bad credit return

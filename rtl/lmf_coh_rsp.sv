@@ -23,18 +23,23 @@ module lmf_coh_rsp
     input logic [CohTagWidth-1:0] error_tag,
     input logic                   error_subch,
 
-    // Acknowledgements of admitted writes
-    input logic [NumSubch-1:0]                  ack_valid,
-    input logic [NumSubch-1:0][CohTagWidth-1:0] ack_tag,
+    // Acknowledgements of admitted writes, with the entry taken
+    input logic   [NumSubch-1:0]                  ack_valid,
+    input logic   [NumSubch-1:0][CohTagWidth-1:0] ack_tag,
+    input entry_t [NumSubch-1:0]                  ack_entry,
+    input logic   [NumSubch-1:0]                  ack_merged,
 
     // Response channel
     output logic     coh_rsp_valid,
     output coh_rsp_t coh_rsp,
 
     // Credit events
-    output logic [NumSubch-1:0] released,
-    output logic [NumSubch-1:0] ack_sent,
-    output logic                pending
+    output logic   [NumSubch-1:0]                  released,
+    output logic   [NumSubch-1:0]                  ack_sent,
+    output logic   [NumSubch-1:0][CohTagWidth-1:0] ack_sent_tag,
+    output entry_t [NumSubch-1:0]                  ack_sent_entry,
+    output logic   [NumSubch-1:0]                  ack_sent_merged,
+    output logic                                   pending
 );
 
   localparam int unsigned Credits = int'(Cfg.coh_credits);
@@ -53,6 +58,12 @@ module lmf_coh_rsp
     logic subch;
   } answer_t;
 
+  typedef struct packed {
+    tag_t   tag;
+    entry_t entry;
+    logic   merged;
+  } ack_item_t;
+
   answer_t                          error_item;
   logic                             error_read_push;
   logic                             error_read_pop;
@@ -67,7 +78,8 @@ module lmf_coh_rsp
   logic          [    NumSubch-1:0] ack_pop;
   logic          [    NumSubch-1:0] ack_empty;
   logic          [    NumSubch-1:0] ack_full;
-  tag_t          [    NumSubch-1:0] ack_head;
+  ack_item_t     [    NumSubch-1:0] ack_item;
+  ack_item_t     [    NumSubch-1:0] ack_head;
 
   logic          [  AckSources-1:0] ack_ready;
   tag_t          [  AckSources-1:0] ack_source_tag;
@@ -140,14 +152,18 @@ module lmf_coh_rsp
 
   // Queue acknowledgements per subchannel
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_ack
+    assign ack_item[subch].tag    = ack_tag[subch];
+    assign ack_item[subch].entry  = ack_entry[subch];
+    assign ack_item[subch].merged = ack_merged[subch];
+
     lmf_fifo #(
         .Depth (Credits),
-        .data_t(tag_t)
+        .data_t(ack_item_t)
     ) u_ack (
         .clk      (clk),
         .rst_n    (rst_n),
         .push     (ack_valid[subch]),
-        .push_data(ack_tag[subch]),
+        .push_data(ack_item[subch]),
         .full     (ack_full[subch]),
         .pop      (ack_pop[subch]),
         .pop_data (ack_head[subch]),
@@ -163,7 +179,7 @@ module lmf_coh_rsp
   always_comb begin
     for (int subch = 0; subch < NumSubch; subch++) begin
       ack_ready[subch]      = !ack_empty[subch];
-      ack_source_tag[subch] = ack_head[subch];
+      ack_source_tag[subch] = ack_head[subch].tag;
     end
     ack_ready[ErrorAckSource]      = !error_ack_empty;
     ack_source_tag[ErrorAckSource] = error_ack_head.tag;
@@ -283,6 +299,9 @@ module lmf_coh_rsp
           (send_error_read && (error_read_head.subch == subch[0])) ||
           (error_ack_pop && (error_ack_head.subch == subch[0]));
       ack_sent[subch] = ack_pop[subch];
+      ack_sent_tag[subch] = ack_head[subch].tag;
+      ack_sent_entry[subch] = ack_head[subch].entry;
+      ack_sent_merged[subch] = ack_head[subch].merged;
     end
   end
 
