@@ -114,12 +114,15 @@ module lmf_coh_credit
   // A write's credit is due at the later of its pick and its WriteAck. The
   // first of the two is marked on the resource still held after it: a pick
   // marks the tag, which the home node keeps until the WriteAck, and a WriteAck
-  // marks the entry, which stays taken until the pick. Keying both on the tag
-  // fails, because the home node may reuse a tag once it has its WriteAck.
-  // A merged write gave its entry up at allocation, so its WriteAck is last.
-  assign same_write = pick_event && ack_event && !ack_merged && (pick_entry == ack_entry);
-  assign pick_done  = pick_event && (entry_acked[pick_entry] || same_write);
-  assign ack_done   = ack_event && !same_write && (ack_merged || tag_picked[ack_tag]);
+  // marks the entry, which stays taken until the pick. Neither key alone is
+  // enough, because the home node may reuse a tag once it has its WriteAck and
+  // the pool may reuse an entry once it is picked. A pick and a WriteAck in one
+  // cycle are one write only when both entry and tag match. A merged write
+  // gave its entry up at allocation, so its WriteAck is last.
+  assign same_write = pick_event && ack_event && !ack_merged && (pick_entry == ack_entry) &&
+      (pick_tag == ack_tag);
+  assign pick_done = pick_event && (entry_acked[pick_entry] || same_write);
+  assign ack_done = ack_event && !same_write && (ack_merged || tag_picked[ack_tag]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,10 +250,19 @@ module lmf_coh_credit
       ack_done |-> freed[ack_serial] && acked[ack_serial])
   else $error("lmf_coh_credit: tag %0h released at its WriteAck, not freed", $sampled(ack_tag));
 
-  a_marks_apart :
+  // A pick and a WriteAck of one cycle that share only the entry or only the
+  // tag belong to two writes, and the older one must be half done.
+  a_entry_reused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick_event && ack_event && !ack_merged |-> (pick_entry == ack_entry) == (pick_tag == ack_tag))
-  else $error("lmf_coh_credit: pick and WriteAck disagree on tag %0h", $sampled(ack_tag));
+      pick_event && ack_event && !ack_merged && pick_entry == ack_entry && pick_tag != ack_tag
+      |-> tag_picked[ack_tag] && !entry_acked[pick_entry])
+  else $error("lmf_coh_credit: entry %0d reused before its pick", $sampled(pick_entry));
+
+  a_tag_reused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_event && ack_event && !ack_merged && pick_tag == ack_tag && pick_entry != ack_entry
+      |-> entry_acked[pick_entry] && !tag_picked[ack_tag])
+  else $error("lmf_coh_credit: tag %0h reused before its WriteAck", $sampled(ack_tag));
 
   // The mark of the write before can still be clearing in the allocation cycle.
   a_alloc_unmarked :
