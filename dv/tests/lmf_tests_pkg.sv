@@ -49,6 +49,8 @@ package lmf_tests_pkg;
   `include "coh_errors.svh"
   `include "coh_reset.svh"
   `include "coh_ack_gaps.svh"
+  `include "coh_credit_exact.svh"
+  `include "coh_err_quiesce.svh"
   `include "bw_share.svh"
   `include "dt_sweep.svh"
   `include "row_hits.svh"
@@ -245,6 +247,14 @@ package lmf_tests_pkg;
       end
       "coh_ack_gaps": begin
         coh_ack_gaps_test test = new();
+        return test;
+      end
+      "coh_credit_exact": begin
+        coh_credit_exact_test test = new();
+        return test;
+      end
+      "coh_err_quiesce": begin
+        coh_err_quiesce_test test = new();
         return test;
       end
       "bw_share": begin
