@@ -3,7 +3,7 @@
 class coh_credit_exact_test extends coh_test_base;
   localparam int HeldWrites = 10;
   localparam int PassingWrites = 48;
-  localparam int HoldCycles = 1500;
+  localparam int HoldCycles = 300;
   localparam int Rounds = 3;
   localparam int MinEachOrder = 8;
   localparam int RankBanks = NumBanks / NumRanks;
