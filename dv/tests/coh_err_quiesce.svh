@@ -44,6 +44,9 @@ class coh_err_quiesce_test extends coh_test_base;
     if (home.outstanding[0] + home.outstanding[1] > 0) quiesced_owing++;
     do begin
       csr.read_status(env, idle, mode);
+      if (idle && home.outstanding[0] + home.outstanding[1] > 0) begin
+        error($sformatf("%s: IDLE with coherent requests outstanding", what));
+      end
     end while (!idle && env.cycle() - set_cycle < bound);
     if (!idle) begin
       error($sformatf(
@@ -58,9 +61,6 @@ class coh_err_quiesce_test extends coh_test_base;
     end else begin
       $display("[%0d] %s: IDLE %0d cycles after QUIESCE (bound %0d)", env.cycle(), what,
                env.cycle() - set_cycle, bound);
-    end
-    if (idle && home.outstanding[0] + home.outstanding[1] > 0) begin
-      error($sformatf("%s: IDLE with coherent requests outstanding", what));
     end
     csr.write(env, CsrCtrl, 32'h0);
     finish(env, 4000, what);
