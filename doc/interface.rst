@@ -52,9 +52,10 @@ port open once both subchannels are open, and the coherent port then grants
 its credits. The back end must drop or finish every command of the block
 before it raises ``be_idle``, and must raise it within a bounded time.
 
-The home node discards all its coherent credits when it sees the block in
-reset (``coh_credit_grant`` low and no response) and must not send a request
-until it is granted new credits.
+The home node must be reset with the block, from the same reset, because it
+cannot tell a reset of the block from a quiet period at the coherent port. On
+reset it discards all its coherent credits and outstanding requests, and it
+must not send a request until it is granted new credits.
 
 Ports
 -----
@@ -325,8 +326,9 @@ Where requests meet
        result per byte is as the ordering rule above says
    * - A write to a line whose newest pending request is a complete write
      - Merged into that write (seen on the admit event), unless the target is
-       pinned by a forwarded read, awaiting merged data or starvation-urgent;
-       then it takes its own entry behind it
+       pinned by a forwarded read, awaiting merged data or starvation-urgent,
+       or the new write is an AXI write and the target a coherent write; then
+       it takes its own entry behind it
    * - Reads (or writes) of one port and one AXI ID with AxCACHE[1] = 0
        (non-modifiable), one subchannel
      - Dispatched in admission order. Reads and writes are ordered separately,
@@ -566,8 +568,20 @@ cycle slows acknowledgements to one in 11 cycles at worst and never stops them.
 
 A credit returns to the home node when the last resource of its request is
 freed: for a write once it has been dispatched (or merged) and its WriteAck has
-been sent, for a read when its data is sent. A request is registered on arrival
-and reaches its subchannel's queue in the next cycle. While QUIESCE is set the block raises ``coh_quiesce_req``, keeps the
+been sent, for a read when its data is sent. The rule holds for each request on
+its own. A write's credit never comes back while that write is undispatched or
+its WriteAck unsent, whatever other writes of the subchannel have done, so the
+home node never has more than 16 requests per subchannel outstanding. A request
+beyond the capacity takes no entry, and its credit returns when its error
+response is sent (for a write, the WriteAck with the error flag).
+
+Several credits of one subchannel can fall due in one cycle, for example a
+read's data, a dispatch and a WriteAck. The block counts them and grants them
+one pulse per cycle per subchannel, so a grant can trail the freeing of its
+request's resources by a few cycles.
+
+A request is registered on arrival and reaches its subchannel's queue in the
+next cycle. While QUIESCE is set the block raises ``coh_quiesce_req``, keeps the
 credits that come back, and the home node stops sending and returns its unused
 credits on ``coh_credit_return``. A grant can still arrive in the first cycle
 in which ``coh_quiesce_req`` is high; the home node returns it like any other

@@ -37,8 +37,15 @@ hold in the admission cycle:
 * the tail is a write whose data is complete (``data_complete``),
 * the tail is not pinned by a forwarded read,
 * the tail is not waiting for the data of an earlier merge (``merge_pending``),
-* the tail is not starvation-urgent, and
-* neither the new write nor the tail is non-modifiable (AxCACHE[1] = 0).
+* the tail is not starvation-urgent,
+* neither the new write nor the tail is non-modifiable (AxCACHE[1] = 0), and
+* the new write is not an AXI write to a tail that is a coherent write.
+
+An AXI write never merges into a coherent write, because the merged write's W
+data can arrive any number of cycles later and the coherent write would wait
+for it past the coherent wait bound. The AXI write takes its own entry behind
+the coherent write instead. A coherent write can still merge into an AXI write
+or into another coherent write, because it brings its data with the request.
 
 A merged write takes no entry. ``merge_pending`` of the target is set at the
 merge's allocation edge and cleared at the edge where the merged write's last
