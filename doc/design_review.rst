@@ -131,3 +131,65 @@ Second review
        back a port that has used its share while another has work waiting.
      - Not yet in the suite: a top-level test of 3:1 shares over both
        subchannels is still to be written
+
+Review of the coherent write credit
+-----------------------------------
+
+The block first returned a write's credit by pairing freed write entries with
+sent WriteAcks by count. The review kept the credit rule of the interface
+specification (Coherent port) and showed these faults in the pair rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Writes to a rank in refresh are acknowledged but not dispatched, while
+       writes to the other rank are dispatched before their WriteAcks, which
+       wait behind ReadData. Each dispatch pairs with an earlier WriteAck of
+       another write, so credits come back for writes still outstanding, and up
+       to 31 requests per subchannel can be outstanding at the home node.
+     - major
+     - A write's credit returns at the later of its own dispatch (or merge) and
+       its own WriteAck. The first of the two marks the tag when the dispatch
+       comes first and the entry when the WriteAck does, because the home node
+       can reuse a tag after its WriteAck and the pool can reuse an entry after
+       its dispatch.
+     - ``coh_credit_exact`` (fails on the pair rule), ``coh_random`` seeds 1
+       and 5; assertions in the credit unit on every write credit released
+   * - A write beyond capacity takes no entry and is never dispatched. If its
+       credit waits for a dispatch, QUIESCE never sees all 32 credits and IDLE
+       stays low.
+     - critical
+     - The credit of a request beyond capacity returns when its error response
+       is sent. The specification states it.
+     - ``coh_err_quiesce``
+   * - The pair rule can be read as pairing within one block of requests or
+       with per-entry flags, and the readings give different credit counts.
+     - minor
+     - Gone with the per-request rule.
+     - ``coh_credit_exact``
+   * - A read's data, a dispatch, a merge and a WriteAck can free several
+       credits of one subchannel in one cycle, and the specification did not
+       say how they are granted.
+     - minor
+     - The specification states that credits due are counted and granted one
+       pulse per cycle per subchannel.
+     - ``coh_random``, ``coh_credit_exact``; credit conservation assertion
+   * - The home node cannot tell a reset of the block from a quiet period, so
+       it cannot know when to discard its credits.
+     - minor
+     - The specification (Clock and reset) requires the home node to be reset
+       with the block, from the same reset.
+     - ``coh_reset``
+   * - An AXI write merges into a coherent write and holds it until the AXI
+       master sends its W data, which can break the 256-cycle coherent wait.
+     - major
+     - An AXI write never merges into a coherent write and chains behind it
+       instead. The rule is in the interface specification (Where requests
+       meet) and on the ordering page (Merging). The fix belongs to the hazard
+       unit.
+     - ``coh_axi_merge``, not yet in the suite
