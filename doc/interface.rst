@@ -320,15 +320,18 @@ Where requests meet
      - Order free; the read sees the write exactly when it was admitted after it
    * - A read fully covered by a pending write (default build)
      - The read is served from the write buffer (forwarded, seen on the admit
-       event) with the write's data; the result is the same as through DRAM
+       event) with the write's data; the result is the same as through DRAM.
+       A write that the scheduler may pick in the cycle of the read's
+       admission does not forward, and the read waits for it and reads DRAM
    * - A read partly covered by a pending partial write
      - The read waits for the write to reach the back end and reads DRAM; the
        result per byte is as the ordering rule above says
    * - A write to a line whose newest pending request is a complete write
      - Merged into that write (seen on the admit event), unless the target is
-       pinned by a forwarded read, awaiting merged data or starvation-urgent,
-       or the new write is an AXI write and the target a coherent write; then
-       it takes its own entry behind it
+       pinned by a forwarded read, awaiting merged data, starvation-urgent or
+       one that the scheduler may pick in the cycle of the admission, or when
+       the new write is an AXI write and the target a coherent write; then it
+       takes its own entry behind it
    * - Reads (or writes) of one port and one AXI ID with AxCACHE[1] = 0
        (non-modifiable), one subchannel
      - Dispatched in admission order. Reads and writes are ordered separately,
@@ -380,7 +383,9 @@ Each AXI port p may hold at most ``rob_limit[p]`` ROB lines in each half of the
 ROB. In the default build 16 lines of each half are kept for coherent reads, so
 the limits sum to at most 48; in the min build to at most 64. An AXI request is
 not admitted while its bank already holds ``bank_queue_max`` (reset 4) AXI
-entries of the subchannel.
+entries of the subchannel. An entry is counted from its admission until the
+cycle after its command is sent, so a bank never holds more than
+``bank_queue_max`` AXI entries.
 
 Arbitration
 ~~~~~~~~~~~
@@ -412,7 +417,9 @@ non-modifiable order predecessor (if any) has been picked, its data and the data
 of every write merged into it have been written into the write buffer (writes), it is not pinned by a forwarded read, its bank is ready, and the mode
 allows it. A bank is ready when the back end's last event for it has counted
 down its busy cycles, its rank is not refresh-busy, and the subchannel has not
-picked the bank in the last ``bank_gap`` cycles.
+picked the bank in the last ``bank_gap`` cycles. The busy cycles count down
+in every cycle, during a refresh too, because an event's busy time already
+includes what is left of a refresh it overlaps.
 
 Tiers, highest first: urgent, coherent, row hit, rest. The pick is the oldest
 eligible entry (in admission order) of the highest non-empty tier. A forwarded
@@ -529,7 +536,12 @@ the order received: a read sees every write to its line received before it.
 Status. The back end reports a bank event whenever it changes a bank's state:
 the bank, whether a row is open and which, and the cycles until the bank can
 take another command. ``be_refresh_busy`` is high for a rank while it is in
-refresh; the block treats every bank of that rank as busy. Events steer the
+refresh. The block registers it and stops qualifying the banks of that rank
+from the cycle after it rises through the cycle in which it falls. Commands
+already in the pick pipeline still go out, so the back end must accept a
+command to a rank in the first four cycles in which its ``be_refresh_busy`` is
+high. No command to that rank is sent from the fifth cycle of the refresh
+until the fourth cycle after ``be_refresh_busy`` falls. Events steer the
 row-hit tier only; a wrong or late event can cost performance, never
 correctness.
 
