@@ -97,8 +97,15 @@ hold in the admission cycle:
 * the tail is not pinned by a forwarded read,
 * the tail is not waiting for the data of an earlier merge (``merge_pending``),
 * the tail is not starvation-urgent,
-* the tail is not a select candidate (``select_candidate``), and
-* neither the new write nor the tail is non-modifiable (AxCACHE[1] = 0).
+* the tail is not a select candidate (``select_candidate``),
+* neither the new write nor the tail is non-modifiable (AxCACHE[1] = 0), and
+* the new write is not an AXI write to a tail that is a coherent write.
+
+An AXI write never merges into a coherent write, because the merged write's W
+data can arrive any number of cycles later and the coherent write would wait
+for it past the coherent wait bound. The AXI write takes its own entry behind
+the coherent write instead. A coherent write can still merge into an AXI write
+or into another coherent write, because it brings its data with the request.
 
 The select stage reads only registered state, so it cannot see a merge in the
 cycle of the lookup. A merge into a write that the select stage picks in that
