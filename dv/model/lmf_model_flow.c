@@ -158,9 +158,27 @@ static uint64_t read_ready_cycle(const struct coh *coh) {
   return 0;
 }
 
+// Give the first cycle in which a WriteAck is owed, or 0 when none is
+// Interface specification, Coherent port: from the write's admit event, or the
+// cycle after arrival for a write beyond capacity, until it is sent
+static uint64_t ack_owed_cycle(const struct coh *coh) {
+  if (!coh->req.write || coh->acked) return 0;
+  if (coh->req.dram.beyond) return coh->cycle + 1;
+  if (coh->req.admitted) return coh->req.admit_cycle;
+  return 0;
+}
+
+// A WriteAck may pass waiting read data once some WriteAck has waited
+// LMF_ACK_PASS_WAIT cycles (Interface specification, Coherent port)
+#define LMF_ACK_PASS_WAIT 8
+
 int lmf_check_rsp_order(const struct coh *answered, uint64_t cycle) {
   if (!answered->req.write || answered->req.dram.beyond) return 0;
   lmf_state.count.acks_judged++;
+  for (const struct coh *coh = lmf_state.cohs; coh; coh = coh->all_next) {
+    uint64_t owed = ack_owed_cycle(coh);
+    if (owed && owed + LMF_ACK_PASS_WAIT <= cycle) return 0;
+  }
   for (const struct coh *coh = lmf_state.cohs; coh; coh = coh->all_next) {
     uint64_t ready = read_ready_cycle(coh);
     if (coh == answered || !ready || ready > cycle) continue;

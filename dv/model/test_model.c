@@ -430,21 +430,26 @@ static void test_flow_rules(void) {
   EXPECT(lmf_model_coh_credit(1, 0, 1, 101) == 0);
   EXPECT(lmf_model_coh_credit(2, 0, 1, 102) == 1);
 
-  // A WriteAck while a ReadData has long been ready
-  lmf_model_init(0, 12);
-  for (int grant = 0; grant < 2; grant++) lmf_model_coh_credit(1, 0, 0, 90 + grant);
-  pattern(bytes, 0x33);
-  fill(&full, bytes, ~0ull);
-  lmf_model_coh_req(LMF_COH_READ_LINE, 1, LINE, zero.data, zero.mask, 100);
-  lmf_model_coh_req(LMF_COH_WRITE_FULL, 2, LINE + 2, full.data, full.mask, 101);
-  lmf_model_admit(0, 0, LMF_CLASS_COH, 3, LINE, 0, 0, 0, 0, 0, 1, 102);
-  lmf_model_admit(0, 1, LMF_CLASS_COH, 3, LINE + 2, 1, 0, 0, 0, 0, 2, 103);
-  lmf_model_pick(0, 0, LMF_TIER_COH, 0, 0, 110);
-  lmf_model_be_cmd(0, 0, 0, 2, 0, 0, 0, 0, 0, 0, zero.data, zero.mask, 110);
-  for (int k = 0; k < 64; k++) bytes[k] = lmf_init_byte(2ull << 26, k);
-  fill(&full, bytes, 0);
-  lmf_model_be_ret(0, 0, full.data, 0, 120);
-  EXPECT(lmf_model_coh_rsp(LMF_COH_WRITE_ACK, 2, zero.data, 0, 150) == 1);
+  // A WriteAck owed for fewer than 8 cycles while a ReadData has long been
+  // ready, then one owed for 8 cycles or more
+  for (int wait = 4; wait <= 8; wait += 4) {
+    lmf_model_init(0, 12);
+    for (int grant = 0; grant < 2; grant++) lmf_model_coh_credit(1, 0, 0, 90 + grant);
+    pattern(bytes, 0x33);
+    fill(&full, bytes, ~0ull);
+    lmf_model_coh_req(LMF_COH_READ_LINE, 1, LINE, zero.data, zero.mask, 100);
+    lmf_model_admit(0, 0, LMF_CLASS_COH, 3, LINE, 0, 0, 0, 0, 0, 1, 102);
+    lmf_model_pick(0, 0, LMF_TIER_COH, 0, 0, 110);
+    lmf_model_be_cmd(0, 0, 0, 2, 0, 0, 0, 0, 0, 0, zero.data, zero.mask, 110);
+    for (int k = 0; k < 64; k++) bytes[k] = lmf_init_byte(2ull << 26, k);
+    fill(&full, bytes, 0);
+    lmf_model_be_ret(0, 0, full.data, 0, 120);
+    pattern(bytes, 0x33);
+    fill(&full, bytes, ~0ull);
+    lmf_model_coh_req(LMF_COH_WRITE_FULL, 2, LINE + 2, full.data, full.mask, 144);
+    lmf_model_admit(0, 1, LMF_CLASS_COH, 3, LINE + 2, 1, 0, 0, 0, 0, 2, 146);
+    EXPECT(lmf_model_coh_rsp(LMF_COH_WRITE_ACK, 2, zero.data, 0, 146 + wait) == (wait < 8));
+  }
 
   // Pass a complete write with a second write, its bank busy and then ready
   pattern(bytes, 0x44);
