@@ -116,46 +116,55 @@ function automatic int unsigned book_write(lmf_env env, int port, axi_burst b);
   return aw_tickets[port]++;
 endfunction
 
+// Drive the AW and the W beats as two tasks. Verilator lets two concurrent
+// calls share the arguments of a task whose own fork branches wait, so the
+// branches must not be written inline here.
 task automatic drive_write(lmf_env env, int port, axi_burst b, int unsigned ticket, int w_delay,
                            int beat_gap, int wlast_beat);
+  fork
+    drive_aw(env, port, b, ticket);
+    drive_w(env, port, b, ticket, w_delay, beat_gap, wlast_beat);
+  join
+endtask
+
+task automatic drive_aw(lmf_env env, int port, axi_burst b, int unsigned ticket);
+  virtual lmf_axi_if vif = env.master[port].vif;
+  while (aw_serving[port] != ticket) @(posedge vif.clk);
+  vif.aw <= b.ax();
+  vif.awvalid_drive <= 1'b1;
+  do @(negedge vif.clk); while (!(vif.awvalid && vif.awready));
+  @(posedge vif.clk);
+  vif.awvalid_drive <= 1'b0;
+  aw_serving[port]++;
+endtask
+
+task automatic drive_w(lmf_env env, int port, axi_burst b, int unsigned ticket, int w_delay,
+                       int beat_gap, int wlast_beat);
   axi_master master = env.master[port];
   virtual lmf_axi_if vif = master.vif;
-  fork
-    begin
-      while (aw_serving[port] != ticket) @(posedge vif.clk);
-      vif.aw <= b.ax();
-      vif.awvalid_drive <= 1'b1;
-      do @(negedge vif.clk); while (!(vif.awvalid && vif.awready));
-      @(posedge vif.clk);
-      vif.awvalid_drive <= 1'b0;
-      aw_serving[port]++;
-    end
-    begin
-      axi_w_t beat;
-      bit taken;
-      repeat (w_delay) @(posedge vif.clk);
-      while (w_serving[port] != ticket) @(posedge vif.clk);
-      for (int i = 0; i <= b.len; i++) begin
-        if (master.lost_to_reset(b)) break;
-        beat.data = b.wdata[i];
-        beat.strb = b.wstrb[i];
-        beat.last = (wlast_beat >= 0) ? (i == wlast_beat) : (i == b.len);
-        vif.w <= beat;
-        vif.wvalid_drive <= 1'b1;
-        do begin
-          @(negedge vif.clk);
-          taken = vif.wvalid && vif.wready;
-        end while (!taken && !master.lost_to_reset(
-            b
-        ));
-        @(posedge vif.clk);
-        vif.wvalid_drive <= 1'b0;
-        if (!taken) break;
-        repeat (beat_gap) @(posedge vif.clk);
-      end
-      w_serving[port]++;
-    end
-  join
+  axi_w_t beat;
+  bit taken;
+  repeat (w_delay) @(posedge vif.clk);
+  while (w_serving[port] != ticket) @(posedge vif.clk);
+  for (int i = 0; i <= b.len; i++) begin
+    if (master.lost_to_reset(b)) break;
+    beat.data = b.wdata[i];
+    beat.strb = b.wstrb[i];
+    beat.last = (wlast_beat >= 0) ? (i == wlast_beat) : (i == b.len);
+    vif.w <= beat;
+    vif.wvalid_drive <= 1'b1;
+    do begin
+      @(negedge vif.clk);
+      taken = vif.wvalid && vif.wready;
+    end while (!taken && !master.lost_to_reset(
+        b
+    ));
+    @(posedge vif.clk);
+    vif.wvalid_drive <= 1'b0;
+    if (!taken) break;
+    repeat (beat_gap) @(posedge vif.clk);
+  end
+  w_serving[port]++;
 endtask
 
 task automatic send_write(lmf_env env, int port, axi_burst b, int w_delay = 0, int beat_gap = 0,
