@@ -35,6 +35,12 @@ class lmf_env;
   // each line request on R, so it includes lines already in the R buffer
   longint unsigned rob_admits[NumAxiPorts][NumSubch];
   longint unsigned rob_held_sum[NumAxiPorts][NumSubch];
+  int rob_limit[NumAxiPorts];
+
+  // AXI reads in the back ends by ROB tag, with their admission order and
+  // their port and ID, to see a return overtake an older read of its ID
+  longint unsigned read_order[NumSubch][int];
+  int read_owner[NumSubch][int];
   int progress_interval = 2000;
 
   // W beats of accepted bursts not yet taken, per port since the last reset.
@@ -109,8 +115,24 @@ class lmf_env;
                         admit.bank_queue_max);
     for (int port = 0; port < NumAxiPorts; port++) begin
       lmf_model_set_rob_limit(port, admit.rob_limit[port]);
+      rob_limit[port] = int'(admit.rob_limit[port]);
       lmf_model_set_rt_level(port, ports.rt_qos_level[port]);
     end
+  endfunction
+
+  // Note a back-end return that overtakes an older read of its port and ID
+  function void track_return(int subch);
+    int tag = int'(backend[subch].vif.ret.tag);
+    if (!read_owner[subch].exists(tag)) return;
+    foreach (read_order[subch][other]) begin
+      if (other != tag && read_owner[subch][other] == read_owner[subch][tag]
+          && read_order[subch][other] < read_order[subch][tag]) begin
+        cover_hit("r_return_overtakes_same_id");
+        break;
+      end
+    end
+    read_order[subch].delete(tag);
+    read_owner[subch].delete(tag);
   endfunction
 
   // Everything seen at one edge, in a fixed order for the model
@@ -128,6 +150,10 @@ class lmf_env;
     if (block_reset && !in_reset) begin
       resets++;
       foreach (master[port]) master[port].abort();
+      foreach (read_order[subch]) begin
+        read_order[subch].delete();
+        read_owner[subch].delete();
+      end
       foreach (w_owed[port]) w_owed[port] = 0;
       if (!home.in_reset) home.enter_reset();
       lmf_model_reset(now);
@@ -151,6 +177,10 @@ class lmf_env;
           if (admit.merged) merges[subch]++;
           else track_admit(subch, admit, now);
           if (!admit.write && admit.source < NumAxiPorts) rob_admits[admit.source][subch]++;
+          if (!admit.write && !admit.forwarded && admit.source < NumAxiPorts) begin
+            read_order[subch][int'(admit.rob_tag)] = admits[subch];
+            read_owner[subch][int'(admit.rob_tag)] = int'(admit.source) * 256 + int'(admit.id);
+          end
           rc = lmf_model_admit(
               subch,
               admit.entry,
@@ -180,6 +210,9 @@ class lmf_env;
         pending_sum[subch] += admits[subch] - merges[subch] - picks[subch];
         foreach (master[port]) begin
           rob_held_sum[port][subch] += rob_admits[port][subch] - master[port].runs_done[subch];
+          if (rob_admits[port][subch] - master[port].runs_done[subch] >= rob_limit[port]) begin
+            cover_hit($sformatf("rob_limit_half%0d", subch));
+          end
         end
         if (pick.valid !== 1'b1) begin
           if (backend[subch].credits_held == 0) no_pick_no_credit[subch]++;
@@ -204,7 +237,10 @@ class lmf_env;
         end
       end
     end
-    foreach (backend[subch]) backend[subch].sample_edge(now, block_reset);
+    foreach (backend[subch]) begin
+      if (sys.rst_n && backend[subch].vif.ret_valid === 1'b1) track_return(subch);
+      backend[subch].sample_edge(now, block_reset);
+    end
     home.sample_responses(now);
     if (sys.rst_n) foreach (master[port]) master[port].sample_responses(now);
 

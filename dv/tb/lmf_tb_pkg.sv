@@ -21,14 +21,34 @@ package lmf_tb_pkg;
     end
   endfunction
 
-  // Cover points, counted by name
+  // Declare the covergroup's class last. Verilator no longer finds the
+  // built-in mailbox class once it has read a covergroup.
+  typedef class lmf_plan_cover;
+
+  // Cover points, counted by name and sampled into the plan's covergroup
   int unsigned cover_counts[string];
+  lmf_plan_cover plan_cover;
+
+  // Restore the calling thread's random state after building the collector.
+  // Creating an object draws from that state, and the stimulus of every seed
+  // must stay as it was without coverage.
+  function automatic void make_plan_cover();
+    process thread = process::self();
+    string  state = thread.get_randstate();
+    plan_cover = new();
+    thread.set_randstate(state);
+  endfunction
 
   function automatic void cover_hit(string name);
     cover_counts[name]++;
+    if (plan_cover == null) make_plan_cover();
+    plan_cover.hit(name);
   endfunction
 
+  // Build the collector at the end too, so that a run without hits still
+  // writes every bin
   function automatic void report_cover();
+    if (plan_cover == null) make_plan_cover();
     foreach (cover_counts[name]) $display("COVER %s %0d", name, cover_counts[name]);
   endfunction
 
@@ -43,5 +63,6 @@ package lmf_tb_pkg;
   `include "lmf_apb_driver.svh"
   `include "lmf_coh_home.svh"
   `include "lmf_env.svh"
+  `include "lmf_plan_cover.svh"
 
 endpackage

@@ -702,6 +702,7 @@ class csr_map;
                         int'((timeout >> 16) & 32'hfff), field(value[12'h14C], 0, 6));
     for (int port = 0; port < NumAxiPorts; port++) begin
       lmf_model_set_rob_limit(port, field(value[12'h148], 8 * port, 7));
+      env.rob_limit[port] = field(value[12'h148], 8 * port, 7);
       lmf_model_set_rt_level(port, field(value[12'h180], 8 * port, 4));
     end
   endfunction
