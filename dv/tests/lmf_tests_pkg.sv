@@ -9,6 +9,7 @@ package lmf_tests_pkg;
   `include "rd_random.svh"
   `include "rd_narrow_wrap.svh"
   `include "rd_errors.svh"
+  `include "rd_burst_forms.svh"
   `include "reset_mid_traffic.svh"
   `include "idle_latency.svh"
   `include "dispatch_rate.svh"
@@ -106,6 +107,10 @@ package lmf_tests_pkg;
       "random_start": begin
         random_start = new();
         return random_start;
+      end
+      "rd_burst_forms": begin
+        rd_burst_forms_test test = new();
+        return test;
       end
       "wr_random": begin
         wr_random_test test = new();
