@@ -16,7 +16,7 @@ TOPS := lmf_top lmf_top_min
 include tools/flow.mk
 include tools/synth.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit model synth clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage model synth clean
 
 all: lint test elab
 
@@ -62,6 +62,10 @@ elab:
 	  echo "elab: $$top"; \
 	  $(call elab_check,$$top,$(OUT)/elab/$$top.log) || exit 1; \
 	done
+
+# Line, branch and cover-point coverage of both builds under Verilator
+coverage:
+	@dv/coverage/run_coverage.sh $(OUT)/coverage $(JOBS)
 
 # Synthesize both builds at the slow corner, outside CI
 synth:
