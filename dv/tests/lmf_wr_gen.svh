@@ -116,69 +116,98 @@ function automatic int unsigned book_write(lmf_env env, int port, axi_burst b);
   return aw_tickets[port]++;
 endfunction
 
-// Drive the AW and the W beats as two tasks. Verilator lets two concurrent
-// calls share the arguments of a task whose own fork branches wait, so the
-// branches must not be written inline here.
-task automatic drive_write(lmf_env env, int port, axi_burst b, int unsigned ticket, int w_delay,
-                           int beat_gap, int wlast_beat);
-  fork
-    drive_aw(env, port, b, ticket);
-    drive_w(env, port, b, ticket, w_delay, beat_gap, wlast_beat);
-  join
-endtask
+// One write's AW and W beats, driven by an object of its own. Verilator keeps
+// the arguments and locals of a waiting task as members of the calling test,
+// so concurrent writes driven by plain tasks overwrite each other's burst.
+class wr_driver;
+  axi_master master;
+  virtual lmf_axi_if vif;
+  int port;
+  axi_burst b;
+  int unsigned ticket;
+  int w_delay;
+  int beat_gap;
+  int wlast_beat;
 
-task automatic drive_aw(lmf_env env, int port, axi_burst b, int unsigned ticket);
-  virtual lmf_axi_if vif = env.master[port].vif;
-  while (aw_serving[port] != ticket) @(posedge vif.clk);
-  vif.aw <= b.ax();
-  vif.awvalid_drive <= 1'b1;
-  do @(negedge vif.clk); while (!(vif.awvalid && vif.awready));
-  @(posedge vif.clk);
-  vif.awvalid_drive <= 1'b0;
-  aw_serving[port]++;
-endtask
+  function new(lmf_env env, int port, axi_burst b, int unsigned ticket, int w_delay, int beat_gap,
+               int wlast_beat);
+    this.master = env.master[port];
+    this.vif = master.vif;
+    this.port = port;
+    this.b = b;
+    this.ticket = ticket;
+    this.w_delay = w_delay;
+    this.beat_gap = beat_gap;
+    this.wlast_beat = wlast_beat;
+  endfunction
 
-task automatic drive_w(lmf_env env, int port, axi_burst b, int unsigned ticket, int w_delay,
-                       int beat_gap, int wlast_beat);
-  axi_master master = env.master[port];
-  virtual lmf_axi_if vif = master.vif;
-  axi_w_t beat;
-  bit taken;
-  repeat (w_delay) @(posedge vif.clk);
-  while (w_serving[port] != ticket) @(posedge vif.clk);
-  for (int i = 0; i <= b.len; i++) begin
-    if (master.lost_to_reset(b)) break;
-    beat.data = b.wdata[i];
-    beat.strb = b.wstrb[i];
-    beat.last = (wlast_beat >= 0) ? (i == wlast_beat) : (i == b.len);
-    vif.w <= beat;
-    vif.wvalid_drive <= 1'b1;
-    do begin
-      @(negedge vif.clk);
-      taken = vif.wvalid && vif.wready;
-    end while (!taken && !master.lost_to_reset(
-        b
-    ));
+  task run();
+    fork
+      drive_aw();
+      drive_w();
+    join
+  endtask
+
+  task drive_aw();
+    while (aw_serving[port] != ticket) @(posedge vif.clk);
+    vif.aw <= b.ax();
+    vif.awvalid_drive <= 1'b1;
+    do @(negedge vif.clk); while (!(vif.awvalid && vif.awready));
     @(posedge vif.clk);
-    vif.wvalid_drive <= 1'b0;
-    if (!taken) break;
-    repeat (beat_gap) @(posedge vif.clk);
-  end
-  w_serving[port]++;
-endtask
+    vif.awvalid_drive <= 1'b0;
+    aw_serving[port]++;
+  endtask
+
+  task drive_w();
+    axi_w_t beat;
+    bit taken;
+    repeat (w_delay) @(posedge vif.clk);
+    while (w_serving[port] != ticket) @(posedge vif.clk);
+    for (int i = 0; i <= b.len; i++) begin
+      if (master.lost_to_reset(b)) break;
+      beat.data = b.wdata[i];
+      beat.strb = b.wstrb[i];
+      beat.last = (wlast_beat >= 0) ? (i == wlast_beat) : (i == b.len);
+      vif.w <= beat;
+      vif.wvalid_drive <= 1'b1;
+      do begin
+        @(negedge vif.clk);
+        taken = vif.wvalid && vif.wready;
+      end while (!taken && !master.lost_to_reset(
+          b
+      ));
+      @(posedge vif.clk);
+      vif.wvalid_drive <= 1'b0;
+      if (!taken) break;
+      repeat (beat_gap) @(posedge vif.clk);
+    end
+    w_serving[port]++;
+  endtask
+endclass
+
+// Restore the calling thread's random state after building the driver, so that
+// the stimulus of every seed stays as it was with the plain tasks
+function automatic wr_driver make_driver(lmf_env env, int port, axi_burst b, int w_delay,
+                                         int beat_gap, int wlast_beat);
+  process thread = process::self();
+  string state = thread.get_randstate();
+  wr_driver driver = new(env, port, b, book_write(env, port, b), w_delay, beat_gap, wlast_beat);
+  thread.set_randstate(state);
+  return driver;
+endfunction
 
 task automatic send_write(lmf_env env, int port, axi_burst b, int w_delay = 0, int beat_gap = 0,
                           int wlast_beat = -1);
-  int unsigned ticket = book_write(env, port, b);
-  drive_write(env, port, b, ticket, w_delay, beat_gap, wlast_beat);
+  wr_driver driver = make_driver(env, port, b, w_delay, beat_gap, wlast_beat);
+  driver.run();
 endtask
 
 // The same without waiting; the burst is booked before the call returns
 function automatic void send_write_nb(lmf_env env, int port, axi_burst b, int w_delay = 0,
                                       int beat_gap = 0, int wlast_beat = -1);
-  int unsigned ticket = book_write(env, port, b);
+  wr_driver driver = make_driver(env, port, b, w_delay, beat_gap, wlast_beat);
   fork
-    drive_write(env, port, b, ticket, w_delay, beat_gap, wlast_beat);
+    driver.run();
   join_none
 endfunction
 
