@@ -22,14 +22,18 @@ for source in dv/model/*.c; do
 done
 ar rcs "$out/model/libmodel.a" "$out/model"/*.o || exit 1
 
-# Build both configurations side by side, sharing the jobs
+# Build both configurations side by side, sharing the jobs. Verilator skips a
+# build whose inputs have not changed since the last run in the same folder.
 build_jobs=$(( jobs / 2 > 0 ? jobs / 2 : 1 ))
 declare -A builder
 for build in $builds; do
   define=
   [ "$build" = min ] && define=+define+LMF_BUILD_MIN
-  rm -rf "$out/$build"
+  rm -rf "$out/$build/runs"
   mkdir -p "$out/$build/runs"
+
+  # Relink every time, because the binary does not depend on the model library
+  rm -f "$out/$build/obj/Vlmf_tb"
   echo "coverage: building $build with $build_jobs jobs"
   verilator --binary --timing -j "$build_jobs" \
     --coverage-line --coverage-user --x-initial unique \
