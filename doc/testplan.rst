@@ -164,6 +164,9 @@ rd_errors           Random bursts mixed with FIXED, illegal        SLVERR for th
                     WRAP length or alignment, INCR across 4 KB,    line beyond capacity, OKAY for exclusive
                     SIZE 128 bytes, lines beyond capacity and      reads, SLVERR on returns with the error
                     exclusive reads; 5% of returns with error      flag
+rd_burst_forms      INCR, WRAP and FIXED bursts of every SIZE      Data, and SLVERR for FIXED and for SIZE
+                    from 1 to 128 bytes, WRAP with every legal     128 bytes, with every burst answered
+                    length, two rounds on random ports
 reset_mid_traffic   Four resets of 1 to 12 cycles with at least    Every read after reset answered, no stale
                     12 reads in the back ends, back ends           return delivered as data, outputs low
                     finishing or dropping; reads offered from      from the assertion on, a read offered
@@ -199,24 +202,49 @@ two-state contents, so the make target adds that option for it.
 Cover points
 ------------
 
-These are the cover points the read path must reach across the suite. They
-are to be collected as covergroups in the bench.
+These are the cover points the read path must reach across the suite. The
+bench collects them in the covergroup ``plan_cg`` of
+``dv/tb/lmf_plan_cover.svh``, with one bin per point, and also prints each
+count at the end of a test as ``COVER <bin> <count>``.
 
-- Every burst kind (INCR, WRAP, FIXED) with every SIZE from 1 to 128 bytes,
-  and every legal WRAP length.
-- A narrow WRAP burst that requests its first line twice.
-- Each RRESP value, and SLVERR from a back-end return.
-- RREADY low while RVALID is high, for 1, 2 to 7, and 8 or more cycles.
-- A pick with no back-end credit left, and credits at zero for 100 cycles or
-  more.
-- A command delayed by refresh, in each rank.
-- A read return overtaking an older read of the same port and ID.
-- A reset with reads in the back end, once with the back end finishing and
-  once dropping.
-- An AR offered in the first cycle after reset and accepted in the first
-  cycle the ports open.
-- A port at its ROB limit in each half of the ROB.
-- A pick from every tier, and every mode.
+=============================================  ====================================================
+Cover point                                    Bins
+=============================================  ====================================================
+Every burst kind with every SIZE from 1 to     ``ar_incr_size0`` to ``ar_incr_size7``, and the same
+128 bytes                                      for ``wrap`` and ``fixed``
+Every legal WRAP length                        ``ar_wrap_len1``, ``3``, ``7`` and ``15`` (AxLEN)
+A narrow WRAP burst that requests its first    ``ar_wrap_line_twice``
+line twice
+Each RRESP value the block sends               ``r_resp_okay``, ``r_resp_slverr``, ``r_resp_decerr``
+SLVERR from a back-end return                  ``r_resp_slverr_return``
+RREADY low while RVALID is high, for 1, 2 to   ``r_stall_1``, ``r_stall_2_to_7``,
+7, and 8 or more cycles                        ``r_stall_8_or_more``
+A pick with no back-end credit left            ``be_credits_exhausted``
+Credits at zero for 100 cycles or more         ``be_credits_empty_100_cycles``
+A command delayed by refresh, in each rank     ``be_refresh_delay_rank0``, ``be_refresh_delay_rank1``
+A read return overtaking an older read of the  ``r_return_overtakes_same_id``
+same port and ID
+A reset with reads in the back end, finishing  ``be_reset_with_reads_finish``,
+and dropping                                   ``be_reset_with_reads_drop``
+An AR offered in the first cycle after reset,  ``ar_offered_first_cycle``, ``ar_accepted_at_open``
+and accepted in the first cycle the ports
+open
+A port at its ROB limit in each half           ``rob_limit_half0``, ``rob_limit_half1``
+A pick from every tier, in every mode          ``pick_tier<t>_mode<m>`` for tiers 0 to 3 and modes
+                                               0 and 1
+Each coherent request kind sent                ``coh_req_op0`` to ``coh_req_op2``
+A coherent request admitted into a pool full   ``coh_into_full_pool``
+of best-effort reads
+A quiesce with coherent credits unspent        ``coh_quiesce_credits_unspent``
+A reset with coherent requests in flight       ``coh_reset_in_flight``
+=============================================  ====================================================
+
+The block answers an exclusive read with OKAY, so EXOKAY is never expected
+and has no bin. The ROB-limit bins count the cycles in which the bench's own
+count of a port's lines in a half (from admission to the end of the line
+request on R) is at the limit. In the min build the coherent bins and the
+coherent tier (``pick_tier1_mode0`` and ``pick_tier1_mode1``) cannot be hit,
+because the coherent port is left out.
 
 Write path
 ----------
@@ -527,3 +555,123 @@ dt_sweep    min      2          Peak equal to the bound for every k
 row_hits    default  1, 3, 4    97.4%, 97.9% and 97.9% of the FR-FCFS count
 row_hits    min      2, 5       98.9% and 99.0% of the FR-FCFS count
 ==========  =======  =========  =================================================
+
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so the same testbench is also
+built with Verilator, which measures both. You run it with
+
+``make coverage OUT=build JOBS=4``
+
+The target compiles the reference model, builds both shipped configurations
+with line, branch and covergroup coverage, and runs every line of
+``dv/tests/suite.txt`` on the binary of its build, ``JOBS`` runs at a time. It
+then merges the data of each build with ``verilator_coverage``, writes
+annotated sources to ``OUT/coverage/<build>/annotated``, and prints the
+figures of each build against the target of 90% for lines and for branches,
+with every cover point and its count. The full listing, with every line and
+branch not covered, is written to ``OUT/coverage/report.txt``.
+
+The target fails when a build fails, when a run fails that is not a known
+issue, when the coverage data or a file it needs cannot be read, when a
+figure is below 90%, or when a cover count in the data differs from the
+counts that the passing runs printed.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Only the RTL in ``rtl/`` is counted. The simulation models in ``rtl/sim/`` and
+the testbench are left out. A point is counted once per source location, so
+the counts of every instance of a module are added together.
+
+========  ======================================================================
+Figure    Counted as
+========  ======================================================================
+Lines     Source lines that hold a statement of a block Verilator counts
+          (``always`` and ``initial`` bodies, each arm of an ``if`` and each case
+          item). A line is covered when every such block that includes it has
+          run at least once.
+Branches  Each arm of every ``if``, with the implicit ``else`` of an ``if``
+          that has none, and each arm of every conditional operator (``? :``).
+          Case items are counted as lines, as Verilator classes them.
+========  ======================================================================
+
+Continuous assignments hold no line point, so they are measured only through
+the branches of their conditional operators. A build counts only the code it
+elaborates, so the min build has no points in the logic it leaves out.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one per line as
+``FILE | SELECTOR | REASON``. The selector is ``ifndef MACRO`` for the lines
+inside that conditional, or ``line TEXT`` for the points that start on a line
+containing the text. Every entry must give a reason, and an entry that matches
+no point fails the report, so that a stale exclusion cannot hide new code.
+
+==========  ====================  ==============================================
+Files       Selector              Reason
+==========  ====================  ==============================================
+rtl/\*.sv   ``ifndef SYNTHESIS``  Assertions and their helper logic, which
+                                  synthesis never sees
+==========  ====================  ==============================================
+
+Runs under Verilator
+~~~~~~~~~~~~~~~~~~~~
+
+The seed of a suite line is passed as ``+verilator+seed+N``. Verilator draws
+other random numbers than the simulator for the same seed, so a run under
+Verilator is a new random case of the same test. ``random_start`` runs with
+``+verilator+rand+reset+2`` on binaries built with ``--x-initial unique``,
+which starts every variable without an initial value from random contents, in
+the bench as well as in the design. A run that fails writes no coverage data.
+
+Note that Verilator 5.052 keeps the arguments and locals of a waiting task as
+members of the calling test object, so several calls of such a task that run
+at once overwrite each other. Drive concurrent work from objects of its own,
+as the write driver in ``dv/tests/lmf_wr_gen.svh`` does.
+
+A suite line that fails under Verilator and passes in the simulator is listed
+in ``dv/coverage/known.txt`` with its reason. It is still run and its failure
+is printed, but it does not fail the target.
+
+=========================  ===================================================
+Suite line                 Reason
+=========================  ===================================================
+dispatch_rate, seed 1,     Subchannel 0 reaches 0.965 picks per cycle, below
+default build              the 0.97 target, like the suite's known seed 15
+dispatch_rate, seed 2,     Subchannel 0 reaches 0.965 picks per cycle, below
+min build                  the 0.97 target
+=========================  ===================================================
+
+Results
+~~~~~~~
+
+``make coverage OUT=build JOBS=4`` on the suite of this page gave the
+figures below. Every suite line passed under Verilator except the two listed
+above and the suite's known issue ``coh_starve`` seed 11.
+
+=======  ====================  ===================  ============
+Build    Lines                 Branches             Cover points
+=======  ====================  ===================  ============
+default  1121 of 1123 (99.8%)  523 of 530 (98.7%)   61 of 61
+min      937 of 940 (99.7%)    433 of 452 (95.8%)   55 of 61
+=======  ====================  ===================  ============
+
+The six points that the min build misses are the coherent bins and the
+coherent tier, which that build leaves out. Among the branches not taken in
+either build are the countdown and expiry of the QoS latency timers (no test
+runs traffic with a nonzero ``QOS_LATENCY``), the refusal of a zero RT or BE
+reserve, and the capture of an APB access at an unaligned offset.
+
+The run took 15 minutes on 8 cores that other jobs kept at a load average of
+about 55, and used 13 minutes of processor time: 800 seconds of wall time for
+the two builds and 2 minutes for the 86 runs. Compiling the C++ of the
+coverage builds is most of the cost, about 6 processor-minutes per build, while
+the runs take about 3 processor-minutes in all. On an idle machine with
+``JOBS=4`` the target takes about 5 minutes. On a 2-core machine it takes
+about as many minutes as it uses processor time, which is close to 10. To stay
+well under that, keep ``OUT`` between runs: Verilator skips a build whose
+sources have not changed, and the target then only relinks and runs the
+suite, which took under 2 minutes here.
