@@ -15,8 +15,9 @@ TOPS := lmf_top lmf_top_min
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/equiv.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit model synth clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit model synth mutants equiv clean
 
 all: lint test elab
 
@@ -69,6 +70,14 @@ synth:
 	  echo "synth: $$top"; \
 	  $(call synth_top,$$top,$(OUT)/synth/$$top) || exit 1; \
 	done
+
+# Planted one-line faults against their tests
+mutants:
+	@OUT=$(abspath $(OUT)) JOBS=$(JOBS) dv/mutants/run.sh
+
+# Prove UNIT of this folder equal to the one in GOLDEN
+equiv:
+	@$(call equiv_unit,$(UNIT),$(GOLDEN),$(OUT)/equiv/$(UNIT))
 
 # Ordering models, outside CI
 model:
