@@ -43,6 +43,7 @@ class coh_home;
   // Knobs
   int return_gap_percent = 20;
   int send_gap_percent = 0;
+  int stray_returns[NumSubch];
 
   // Requests not yet sent, and the outputs for the next edge
   coh_item_t queue[$];
@@ -174,6 +175,16 @@ class coh_home;
     driven_tag = -1;
     credit_return = '0;
     if (in_reset) return;
+
+    // Return a credit that the home node does not hold, outside quiesce
+    if (!quiesce_seen) begin
+      for (subch = 0; subch < NumSubch; subch++) begin
+        if (stray_returns[subch] > 0) begin
+          credit_return[subch] = 1'b1;
+          stray_returns[subch]--;
+        end
+      end
+    end
 
     // Give back unused credits while the block asks for them
     if (quiesce_seen) begin

@@ -19,6 +19,7 @@ class dt_sweep_test extends wr_test_base;
   int register_peak[NumSubch];
   longint unsigned occupancy_sum[NumSubch];
   longint unsigned samples;
+  int below_bound;
 
   function new();
     name   = "dt_sweep";
@@ -213,7 +214,10 @@ class dt_sweep_test extends wr_test_base;
                 subch
                 ));
         end
-        if (peak[subch] < bound) cover_hit("dt_sweep_peak_below_rule");
+        if (peak[subch] < bound) begin
+          cover_hit("dt_sweep_peak_below_rule");
+          below_bound++;
+        end
       end
     end
     tracking = 0;

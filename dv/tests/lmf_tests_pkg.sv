@@ -27,6 +27,7 @@ package lmf_tests_pkg;
   `include "wr_reset.svh"
   `include "wr_forward_burst.svh"
   `include "wr_starve_pinned.svh"
+  `include "wr_watermark.svh"
   `include "csr_regs.svh"
   `include "csr_refuse.svh"
   `include "csr_errors.svh"
@@ -41,8 +42,10 @@ package lmf_tests_pkg;
   `include "coh_quiesce.svh"
   `include "coh_errors.svh"
   `include "coh_reset.svh"
+  `include "coh_stray_return.svh"
   `include "bw_share.svh"
   `include "dt_sweep.svh"
+  `include "dt_reach.svh"
   `include "row_hits.svh"
 
   function automatic lmf_test create_test(string name);
@@ -155,6 +158,10 @@ package lmf_tests_pkg;
         wr_starve_pinned_test test = new();
         return test;
       end
+      "wr_watermark": begin
+        wr_watermark_test test = new();
+        return test;
+      end
       "csr_regs": begin
         csr_regs_test test = new();
         return test;
@@ -207,12 +214,20 @@ package lmf_tests_pkg;
         coh_reset_test test = new();
         return test;
       end
+      "coh_stray_return": begin
+        coh_stray_return_test test = new();
+        return test;
+      end
       "bw_share": begin
         bw_share_test test = new();
         return test;
       end
       "dt_sweep": begin
         dt_sweep_test test = new();
+        return test;
+      end
+      "dt_reach": begin
+        dt_reach_test test = new();
         return test;
       end
       "row_hits": begin
