@@ -58,6 +58,7 @@ The C register header is `include/lmf_regs.h`.
 | `make elab` | Elaboration for synthesis: no latch, loop, undriven or multiply driven net |
 | `make synth` | Synthesis of both builds at the ASAP7 slow corner (outside CI) |
 | `make model` | The ordering models (outside CI, needs the Debian package `rumur`) |
+| `make mutants JOBS=2` | Plants each one-line fault of `dv/mutants/table.tsv` in a scratch copy and runs its test (outside CI) |
 
 CI runs `.ci/run`, which runs `make lint test elab`. The tools behind each step and
 their versions are listed in `tools/README.rst`.
