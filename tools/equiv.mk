@@ -7,6 +7,7 @@ EQUIV_LIBS = $(addprefix $(EQUIV_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
 EQUIV_WALL ?= 600
 EQUIV_RESET ?= rst_n
+EQUIV_PARAMS ?=
 equiv_lib_list = $(patsubst %,'%'$(comma),$(wordlist 2,99,$(EQUIV_LIBS))) '$(firstword $(EQUIV_LIBS))'
 comma := ,
 
@@ -29,13 +30,14 @@ equiv_write_job = { \
   echo "log_file: eqcheck.log"; } > job.yaml
 
 # equiv_unit TOP,GOLDEN_ROOT,OUT_DIR
+# EQUIV_PARAMS sets parameters of the top (Cfg=lmf_pkg::LmfCfgMin for the min build).
 # The reference is read from GOLDEN_ROOT and the netlist is synthesized from the
 # current folder, with the macro's ports from GOLDEN_ROOT. eqcheck refuses inputs in its own folder, so they go in in/.
 equiv_unit = (test -d $(EQUIV_LIB_DIR) || { echo "equiv: no ASAP7 platform at $(SYNTH_PLATFORM)"; exit 1; }; \
   rm -rf $(3) && mkdir -p $(3)/in && \
-  (cd $(2) && $(SYNTHESIS) ref --top $(1) --empty-blackboxes -o $(abspath $(3))/in/gold.v \
+  (cd $(2) && $(SYNTHESIS) ref --top $(1) $(addprefix -G ,$(EQUIV_PARAMS)) --empty-blackboxes -o $(abspath $(3))/in/gold.v \
     syn/macros.v $$(cat rtl/rtl.f)) > $(3)/ref.log 2>&1 && \
-  $(SYNTHESIS) --top $(1) $(addprefix --lib ,$(EQUIV_LIBS)) --empty-blackboxes --same-polarity \
+  $(SYNTHESIS) --top $(1) $(addprefix -G ,$(EQUIV_PARAMS)) $(addprefix --lib ,$(EQUIV_LIBS)) --empty-blackboxes --same-polarity \
     --threads 2 --stages $(3)/in/st -o $(3)/in/net.v $(2)/syn/macros.v $$(cat rtl/rtl.f) > $(3)/synth.log 2>&1 || \
     { echo "equiv: $(1) could not be read or synthesized, see $(3)"; exit 1; }; \
   cd $(3) && $(call equiv_write_job,$(1)) && $(EQUIVALENCE) --config job.yaml > run.log 2>&1; \
