@@ -279,6 +279,11 @@ wr_starve_pinned   A write without data while 48 row hits      Hits finish durin
                    pass it; a full write polled with four      write is picked within 1500 cycles
                    reads outstanding while row hits pass it    (design review finding 4, second review
                                                                case 3)
+wr_watermark       WRITE_HIGH 8, WRITE_LOW 2, MIN_BATCH 2 and  At least WRITE_HIGH minus WRITE_LOW
+                   MODE_TIMEOUT 1023. Ports 0 and 1 keep       writes picked within 200 cycles of the
+                   reads of one bank and row queued in         last write's admit event, and all eight
+                   subchannel 0; port 2 sends eight full-line  picked in the end; four rounds
+                   writes to eight other banks
 =================  ==========================================  ==========================================
 
 The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row
@@ -378,50 +383,54 @@ driven without credits, also with QUIESCE set, next to AXI traffic. The test
 fails if a credit is granted, a response is sent, ``coh_quiesce_req`` rises or
 any ERR_STATUS bit is set, and IDLE must still rise.
 
-=============  ===========================================  ==========================================
-Test           Stimulus                                     Checks and measures
-=============  ===========================================  ==========================================
-coh_smoke      On each subchannel, four rounds of a         Each request answered exactly once, read
-               ReadLine, WriteFull, ReadLine, WritePartial  data compared with the expected line in
-               and ReadLine to one line, one request at a   the test as well as by the model, every
-               time; a partial write to a fresh line; 24    credit back at the end
-               mixed requests at once
-coh_random     1,500 coherent requests (40% reads, the      Data of every coherent and AXI read per
-               rest full and partial writes), 70% of them   byte, every request answered, every entry
-               in four shared 4 KB pages, with 200 random   picked, every credit back
-               AXI bursts per port in the same pages,
-               RREADY and BREADY at 90%
-coh_starve     All three ports keep eight single-line       Worst wait from admission to dispatch per
-               best-effort reads queued to one row of one   subchannel over 20,000 cycles after 2,000
-               bank in each subchannel; the home node       of warm-up, printed with the mean; fails
-               keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
-               to other rows of that bank; refresh on       coherent picks per subchannel
-coh_pool_full  Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
-               and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
-               1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
-               IDs fill the pool; then 16 mixed coherent    all answered once the credits return
-               requests to that subchannel; four rounds
-               alternating subchannels
-coh_quiesce    QUIESCE with an idle home node holding 32    IDLE within 64 cycles of the later of the
-               credits, after drained traffic, and four     QUIESCE write and the last pick, coherent
-               times while a stream of coherent requests    response, R or B beat; IDLE never high
-               is in flight and credits are unspent         with a coherent request outstanding; no
-               (subchannel 0 returns reads after 200 to     credit granted while ``coh_quiesce_req``
-               400 cycles); a protected write under         is high; 16 credits per subchannel
-               quiesce                                      granted within 64 cycles of the clear
-coh_errors     A ReadLine, WriteFull and WritePartial       Request dropped and never admitted;
-               without a credit once the 16 credits of a    COH_CREDIT and COH_DECODE set, ERR_INFO
-               subchannel are held by slow reads; a         source 3 with the kind of the first error,
-               ReadLine, WriteFull and WritePartial         ERR_ADDR zero, capture kept while a bit
-               beyond capacity on each subchannel, twice;   stays set; error responses without
-               IRQ_ENABLE changed between them              admission and every credit back; ``irq``
-                                                            follows ERR_STATUS and IRQ_ENABLE
-coh_reset      Four resets of 1 to 12 cycles, 60 to 400     No old response delivered, no credit kept
-               cycles into a stream of 40 coherent          over the reset, a request in the first
-               requests and AXI traffic; read latency 20    cycle after the first grant, traffic after
-               to 150 cycles; four requests queued for      the reset answered and every credit back
-               the reopening
-=============  ===========================================  ==========================================
+================  ===========================================  ==========================================
+Test              Stimulus                                     Checks and measures
+================  ===========================================  ==========================================
+coh_smoke         On each subchannel, four rounds of a         Each request answered exactly once, read
+                  ReadLine, WriteFull, ReadLine, WritePartial  data compared with the expected line in
+                  and ReadLine to one line, one request at a   the test as well as by the model, every
+                  time; a partial write to a fresh line; 24    credit back at the end
+                  mixed requests at once
+coh_random        1,500 coherent requests (40% reads, the      Data of every coherent and AXI read per
+                  rest full and partial writes), 70% of them   byte, every request answered, every entry
+                  in four shared 4 KB pages, with 200 random   picked, every credit back
+                  AXI bursts per port in the same pages,
+                  RREADY and BREADY at 90%
+coh_starve        All three ports keep eight single-line       Worst wait from admission to dispatch per
+                  best-effort reads queued to one row of one   subchannel over 20,000 cycles after 2,000
+                  bank in each subchannel; the home node       of warm-up, printed with the mean; fails
+                  keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
+                  to other rows of that bank; refresh on       coherent picks per subchannel
+coh_pool_full     Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
+                  and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
+                  1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
+                  IDs fill the pool; then 16 mixed coherent    all answered once the credits return
+                  requests to that subchannel; four rounds
+                  alternating subchannels
+coh_quiesce       QUIESCE with an idle home node holding 32    IDLE within 64 cycles of the later of the
+                  credits, after drained traffic, and four     QUIESCE write and the last pick, coherent
+                  times while a stream of coherent requests    response, R or B beat; IDLE never high
+                  is in flight and credits are unspent         with a coherent request outstanding; no
+                  (subchannel 0 returns reads after 200 to     credit granted while ``coh_quiesce_req``
+                  400 cycles); a protected write under         is high; 16 credits per subchannel
+                  quiesce                                      granted within 64 cycles of the clear
+coh_errors        A ReadLine, WriteFull and WritePartial       Request dropped and never admitted;
+                  without a credit once the 16 credits of a    COH_CREDIT and COH_DECODE set, ERR_INFO
+                  subchannel are held by slow reads; a         source 3 with the kind of the first error,
+                  ReadLine, WriteFull and WritePartial         ERR_ADDR zero, capture kept while a bit
+                  beyond capacity on each subchannel, twice;   stays set; error responses without
+                  IRQ_ENABLE changed between them              admission and every credit back; ``irq``
+                                                               follows ERR_STATUS and IRQ_ENABLE
+coh_reset         Four resets of 1 to 12 cycles, 60 to 400     No old response delivered, no credit kept
+                  cycles into a stream of 40 coherent          over the reset, a request in the first
+                  requests and AXI traffic; read latency 20    cycle after the first grant, traffic after
+                  to 150 cycles; four requests queued for      the reset answered and every credit back
+                  the reopening
+coh_stray_return  On each subchannel, 16 reads held by the     No credit granted while the 16 reads
+                  back end use up every credit, then the home  wait, the home node never granted more
+                  node returns one and then three credits it   than its 16, every credit back after the
+                  does not hold; 40 mixed requests after       reads; the traffic after answered
+================  ===========================================  ==========================================
 
 ``coh_starve`` sets a refresh period of 1,400 cycles and a blackout of 120
 cycles, which is DDR5 refresh (3.9 us, about 300 ns) at 360 MHz rounded up.
@@ -464,6 +473,8 @@ dt_sweep    Reserves of 16 (0 in the min build), 4, 2     Peak BE occupancy from
             random lines for 500 cycles of loading and    Fails when either peak exceeds the bound, or
             2,000 of measuring, then drain. Credit delay  when the class never passes its reserve
             30 to 50, read latency 4 to 10
+dt_reach    As ``dt_sweep``                               As ``dt_sweep``, and also fails when the peak
+                                                          of any exponent stays below the bound
 row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
             single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
             region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
@@ -527,3 +538,86 @@ dt_sweep    min      2          Peak equal to the bound for every k
 row_hits    default  1, 3, 4    97.4%, 97.9% and 97.9% of the FR-FCFS count
 row_hits    min      2, 5       98.9% and 99.0% of the FR-FCFS count
 ==========  =======  =========  =================================================
+
+Mutants
+-------
+
+The mutation run measures how well the suite catches faults in the RTL. Each
+of its 30 mutants is a deliberate one-line fault, planted in a scratch copy of
+the repository and never in the product, and each is run against one suite
+test. A mutant is killed when that test fails. The lines were drawn with
+``dv/mutants/draw.sh new 1``, 15 in control logic and 15 in data paths, and
+``dv/mutants/README.rst`` describes the draw, the operators and the rules of
+the table ``dv/mutants/table.tsv``.
+
+Run it with ``make mutants OUT=build JOBS=2``. It first checks that every
+row's test passes unmutated, then prints one line per mutant and a summary,
+and it fails when a mutant survives without a waiver. A timeout or a build
+error is never a kill. At most two rows may be waived, and only once the
+mutant has been proved equivalent with ``make equiv``, which the run repeats.
+With ``JOBS=2`` on a heavily loaded 8-core machine the run took 8.5 minutes.
+
+Three tests were added for mutants that the suite missed: ``dt_reach``
+(the best-effort class must fill up to the bound of the class rule),
+``coh_stray_return`` (a credit returned that the home node does not hold must
+not be granted again) and ``wr_watermark`` (write mode must start at
+WRITE_HIGH and hold until WRITE_LOW).
+
+====  ==================  =======  ================  ============================  ========
+Id    Unit                Class    Operator          Test                          Result
+====  ==================  =======  ================  ============================  ========
+M01   lmf_axi_wr          control  inc_to_dec        wr_random 1 default           killed
+M02   lmf_bank_track      control  drop_not          rd_random 1 default           killed
+M03   lmf_admit_class     control  sub_to_add        dt_reach 1 default            killed
+M04   lmf_bank_track      control  lt_to_le          rd_random 1 default           survived
+M05   lmf_sched_qualify   control  lt_to_le          wr_random 1 default           survived
+M06   lmf_coh_credit      control  fill_zero_to_one  coh_stray_return 1 default    killed
+M07   lmf_rob_bank        control  fill_zero_to_one  rd_random 3 min               survived
+M08   lmf_hazard          control  fill_zero_to_one  wr_starve_pinned 1 default    killed
+M09   lmf_axi_rd          control  drop_not          rd_narrow_wrap 1 default      killed
+M10   lmf_hazard          control  bitand_to_or      wr_same_line 1 default        killed
+M11   lmf_rob_fwd         control  fill_zero_to_one  rd_random 1 default           killed
+M12   lmf_hazard          control  zero_to_one       wr_random 1 default           survived
+M13   lmf_axi_wr          control  zero_to_one       wr_random 1 default           killed
+M14   lmf_sched_mode      control  and_to_or         wr_watermark 1 default        killed
+M15   lmf_rob_arb         control  one_to_zero       rd_smoke 1 default            killed
+M16   lmf_wbuf            data     one_to_zero       wr_idle_latency 1 default     killed
+M17   lmf_rob_arb         data     fill_zero_to_one  rd_smoke 1 default            killed
+M18   lmf_sched_mode      data     ge_to_gt          wr_watermark 1 default        killed
+M19   lmf_ram_1r1w        data     bitor_to_and      rd_random 1 default           waived
+M20   lmf_addr_map        data     fill_zero_to_one  rd_random 1 default           killed
+M21   lmf_csr             data     fill_zero_to_one  csr_errors 1 default          killed
+M22   lmf_rob_ring        data     fill_zero_to_one  rd_random 1 default           waived
+M23   lmf_axi_split       data     drop_not          idle_latency 1 default        killed
+M24   lmf_csr             data     fill_zero_to_one  csr_errors 1 default          killed
+M25   lmf_rob_arb         data     one_to_zero       rd_smoke 1 default            killed
+M26   lmf_csr             data     fill_zero_to_one  coh_errors 1 default          killed
+M27   lmf_axi_split       data     bitand_to_or      rd_random 1 default           killed
+M28   lmf_coh_rsp         data     add_to_sub        coh_errors 1 default          killed
+M29   lmf_axi_rd          data     fill_zero_to_one  rd_random 1 default           killed
+M30   lmf_csr             data     bitand_to_or      csr_regs 1 default            killed
+====  ==================  =======  ================  ============================  ========
+
+24 mutants are killed and two are waived. Both waived mutants were proved
+equivalent on their unit:
+
+- M19 changes the flop branch of ``lmf_ram_1r1w``, which is built only for a
+  size that does not map to the 64 x 64 macros. Both instances (the ROB copies
+  and the write-buffer array, 64 x 512) map to macros.
+- M22 changes the initial value of ``lowest_upper`` in ``first_from`` of
+  ``lmf_rob_ring``. That value is returned only when a bit of ``upper`` is
+  set, and the loop then overwrites it.
+
+The four survivors are equivalent as well, but the limit of two waivers leaves
+them failing, so ``make mutants`` fails until that limit or the table changes.
+
+- M04 and M05 extend a loop to entry 64 of a 64-entry vector. The extra
+  iteration writes out of range and has no effect. Both proved equivalent on
+  their unit.
+- M07 sets the forward-buffer line of the min build's ROB bank to 63 instead
+  of 0. That line is used as the RAM write address only while the write enable
+  is low. The check reports a difference at the macro's address pins, which it
+  compares as a black box.
+- M12 leaves ``order_tail`` set when an entry is picked. Every use of it is
+  qualified by the entry's valid bit, and a new allocation overwrites it. The
+  equivalence check of ``lmf_hazard`` gave no answer within its 600 s budget.
