@@ -555,7 +555,8 @@ row's test passes unmutated, then prints one line per mutant and a summary,
 and it fails when a mutant survives without a waiver. A timeout or a build
 error is never a kill. At most two rows may be waived, and only once the
 mutant has been proved equivalent with ``make equiv``, which the run repeats.
-With ``JOBS=2`` on a heavily loaded 8-core machine the run took 8.5 minutes.
+With ``JOBS=2`` on an 8-core machine shared with other jobs (load average
+about 60) the run took 11.6 minutes.
 
 Three tests were added for mutants that the suite missed: ``dt_reach``
 (the best-effort class must fill up to the bound of the class rule),
@@ -566,14 +567,14 @@ WRITE_HIGH and hold until WRITE_LOW).
 ====  ==================  =======  ================  ============================  ========
 Id    Unit                Class    Operator          Test                          Result
 ====  ==================  =======  ================  ============================  ========
-M01   lmf_axi_wr          control  inc_to_dec        wr_random 1 default           killed
+M01   lmf_axi_wr          control  inc_to_dec        quiesce_wdata 1 default       killed
 M02   lmf_bank_track      control  drop_not          rd_random 1 default           killed
 M03   lmf_admit_class     control  sub_to_add        dt_reach 1 default            killed
 M04   lmf_bank_track      control  lt_to_le          rd_random 1 default           survived
 M05   lmf_sched_qualify   control  lt_to_le          wr_random 1 default           survived
 M06   lmf_coh_credit      control  fill_zero_to_one  coh_stray_return 1 default    killed
 M07   lmf_rob_bank        control  fill_zero_to_one  rd_random 3 min               survived
-M08   lmf_hazard          control  fill_zero_to_one  wr_starve_pinned 1 default    killed
+M08   lmf_hazard          control  fill_zero_to_one  wr_idle_latency 1 default     killed
 M09   lmf_axi_rd          control  drop_not          rd_narrow_wrap 1 default      killed
 M10   lmf_hazard          control  bitand_to_or      wr_same_line 1 default        killed
 M11   lmf_rob_fwd         control  fill_zero_to_one  rd_random 1 default           killed
