@@ -17,7 +17,7 @@ include tools/flow.mk
 include tools/synth.mk
 include tools/equiv.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit model synth mutants equiv clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit formal model synth mutants equiv clean
 
 all: lint test elab
 
@@ -55,6 +55,10 @@ unit:
 	@for bench in sched rob wbuf; do \
 	  $(call sim_unit,$${bench},$(SEED),$(OUT)/unit/$${bench}.$(SEED).log) || exit 1; \
 	done
+
+# Formal proofs at 8 entries, outside CI
+formal:
+	@dv/formal/run_formal.sh $(abspath $(OUT))/formal
 
 # Elaborate each build for synthesis: no latch, loop, undriven or multiply driven net
 elab:

@@ -202,6 +202,18 @@ different IDs can be returned in any order and can interleave, at line request
 boundaries only: the beats of one line request are never split by another
 burst's beats.
 
+Write strobes
+~~~~~~~~~~~~~
+
+A W beat writes only the bytes of its own lanes, whatever WSTRB holds outside
+them. The lanes of a beat run from the beat's address to the end of its
+SIZE-aligned container within the line. The first beat of an unaligned burst
+therefore starts at the burst address, every later beat covers its whole
+container, and the beats of a WRAP burst follow the wrap. Within the lanes, a
+byte whose strobe is low keeps its old value. For example, a beat of SIZE 8
+bytes at address 0x1C writes at most bytes 0x1C to 0x1F of its line, and the
+next beat of that INCR burst writes at most bytes 0x20 to 0x27.
+
 Write responses
 ~~~~~~~~~~~~~~~
 
@@ -365,7 +377,7 @@ ROB limits and bank cap
 Each AXI port p may hold at most ``rob_limit[p]`` ROB lines in each half of the
 ROB. In the default build 16 lines of each half are kept for coherent reads, so
 the limits sum to at most 48; in the min build to at most 64. An AXI request is
-not admitted while its bank already holds ``bank_queue_max`` (reset 16) AXI
+not admitted while its bank already holds ``bank_queue_max`` (reset 4) AXI
 entries of the subchannel.
 
 Arbitration
@@ -427,6 +439,74 @@ The picked command is sent with ``urgent`` set when the pick came from the
 urgent tier, and ``last_to_bank`` set when no other entry of the subchannel
 waits for that bank.
 
+Coherent wait
+~~~~~~~~~~~~~
+
+A coherent request is picked within 256 cycles of its admission when the
+following hold in its subchannel:
+
+- At most Q = 4 coherent requests wait for any one bank.
+- The refresh period is longer than 256 cycles, so at most one refresh of the
+  bank's rank falls in the wait.
+- ``wait_limit`` is at least 256 and the QoS latency limits are off (both as
+  at reset).
+
+This covers a bank that the AXI ports keep saturated with row hits while the
+home node keeps 16 reads outstanding per subchannel, 4 of them to other rows
+of that bank and 12 to other banks. The bound is worked out for a request C
+to the saturated bank, with the bank timing of the test plan's back-end model.
+There, a command holds its bank against the next pick for t_miss = 16 cycles
+on a row miss and t_hit = 8 cycles on a row hit (the busy time of 4 cycles,
+the row-miss time of 8, and 4 cycles from the pick through the command and
+the bank event until the bank counter is clear). A refresh holds the bank for
+t_RFC = 120 cycles.
+
+Non-urgent AXI entries never go ahead of C, because the coherent tier is above
+the row-hit and rest tiers and C is eligible whenever its bank is ready.
+Younger coherent requests wait behind C, because the coherent tier is picked
+oldest first. An AXI entry admitted after C can go ahead of C only by turning
+urgent, and it cannot do so in time. It would need ``wait_limit`` cycles of
+waiting, or ``starve_threshold`` bypasses by picks of younger entries of its
+bank, and the only entries picked from the bank before C are older than it.
+What can delay C is therefore:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Cycles
+   * - The command in progress on the bank when C is admitted
+     - t_miss = 16
+   * - One refresh
+     - t_RFC = 120
+   * - The older coherent requests to the bank, each to another row
+     - (Q - 1) x t_miss = 48
+   * - The AXI entries of the bank when C is admitted (at most
+       ``bank_queue_max`` = 4), each urgent at worst. Only the one after each
+       coherent request is a row miss.
+     - 3 x t_miss + 1 x t_hit = 56
+   * - Picks of older coherent requests to other banks in cycles where C
+       could be picked, one cycle each
+     - 16 - Q = 12
+   * - Total
+     - 252
+
+In general the bound is t_RFC + Q x t_miss + m x t_miss + (A - m) x t_hit +
+16 - Q cycles, with A = ``bank_queue_max`` and m the smaller of A and Q - 1.
+The reset value of ``bank_queue_max`` (4) is chosen for it, because with 16
+the bound would be 348 cycles. The low cap has a cost: four writes of one
+port that wait for their W data fill their bank's cap, and every port's
+requests to that bank then wait for that data. You can raise the cap where
+the coherent bound is not needed. Note that the bound grows by 8 cycles for each
+cycle added to t_miss and t_hit, so a change in the pick pipeline or the
+back-end timing needs it worked again.
+
+The bound does not hold when more coherent requests wait for one bank. With
+all 16 coherent requests of a subchannel on other rows of one bank, the 15
+ahead of the last one need about 12 cycles of bank time each (busy and
+row-miss time), and together with one refresh that is 300 cycles, above the
+target for any scheduler.
+
 Back-end interface
 ------------------
 
@@ -465,9 +545,24 @@ dropped and sets a protocol error bit.
 A write carries its data (WriteFull, all 64 bytes) or data and byte mask
 (WritePartial) and is acknowledged with WriteAck once admitted. A read is
 answered with ReadData and the line. Responses are sent in any order, by tag,
-one per cycle, read data ahead of acknowledgements. A request beyond the
-capacity is answered at once (ReadData with zero data and the error flag, or
-WriteAck with the error flag) without memory access.
+one per cycle. A request beyond the capacity is answered at once (ReadData with
+zero data and the error flag, or WriteAck with the error flag) without memory
+access.
+
+Read data goes ahead of the other responses, and error answers to reads go
+ahead of acknowledgements. The WriteAcks of the two subchannels and the
+WriteAcks with the error flag take turns, each group in its own arrival order.
+To bound the wait of a WriteAck, one that has waited 8 cycles goes ahead of
+read data: the block holds back the ReadData stream for one cycle and sends the
+WriteAck. A WriteAck is owed from the cycle of its write's admit event (or, for
+a write beyond capacity, from the cycle after the request arrives) until it
+is sent. The bound is:
+
+- In any cycle t in which a WriteAck is owed, one of the cycles t + 1 to
+  t + 11 carries a WriteAck on ``coh_rsp``.
+
+This holds however much read data is waiting, so a stream of ReadData on every
+cycle slows acknowledgements to one in 11 cycles at worst and never stops them.
 
 A credit returns to the home node when the last resource of its request is
 freed: for a write once it has been dispatched (or merged) and its WriteAck has

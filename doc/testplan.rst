@@ -97,7 +97,8 @@ Bank busy per command   4           dispatch_rate (4)
 Row-miss extra          8           dispatch_rate (4)
 Read latency            8 to 40     reset_mid_traffic (20 to 150),
                                     rob_limits (5 to 300),
-                                    dispatch_rate (10 to 40)
+                                    dispatch_rate (10 to 40),
+                                    rob_slow_line (5,000 for one line)
 Event delay             2
 Refresh period, length  off         refresh (400, 700 or 1400; 60 or 120)
 Return error rate       0           rd_errors (5%)
@@ -171,14 +172,19 @@ reset_mid_traffic   Four resets of 1 to 12 cycles with at least    Every read af
 idle_latency        24 single reads into an idle block             Cycles from AR handshake to the edge the
                                                                    back end samples the command; fails above 6
 dispatch_rate       Single-line reads on random lines, IDs 0       Picks per subchannel per cycle over 10,000
-                    to 255, all ports saturating                   cycles after 2,000 of warm-up; fails below
-                                                                   0.97
+                    to 255, all ports saturating; ten seeds per    cycles after 2,000 of warm-up; fails when
+                    build                                          either subchannel is below 0.97
 rob_limits          Port 2 fills one bank per subchannel to        Every read answered, and each older line
                     the bank cap with the banks slowed to 120      admitted only once its port holds its
                     cycles. Ports 0 and 1, one ID each, read       ROB limit in the other half (design
                     one line of the capped bank in the other       review finding 5)
                     subchannel, then 70 in their own; three
                     rounds
+rob_slow_line       Port 0 reads one line of ID A that the back    More than 64 bursts answered while A is
+                    end returns after 5,000 cycles, then 200       outstanding (more than the port's 64 ring
+                    single-line reads of other IDs on other        slots), and A answered ahead of the later
+                    banks with two later reads of ID A among       reads of ID A
+                    them
 random_start        Random register contents at start, then        Every control output known from the first
                     random reads and a second reset                reset on, and traffic answered
 ==================  =============================================  ===========================================
@@ -254,13 +260,19 @@ wr_partial_read    A partial write with data at once, with     Read-back from th
 wr_narrow_wrap     Narrow WRAP writes over every SIZE below    Each line of the wrap container read back
                    64 bytes with LEN x SIZE above 64 bytes,    exactly (design review finding 7)
                    every aligned start, random strobes
+wr_narrow_strb     120 narrow INCR and WRAP writes, SIZE 1 to  Write commands checked by the model, and
+                   32 bytes, each beat with strobes on all or  every line read back exactly. Only bytes
+                   part of its lanes and some outside them     inside a beat's lanes (by address and
+                                                               SIZE) are written. Bytes wrong under a
+                                                               stray strobe are counted and printed
 wr_drain_urgent    A read of a closed row passed by 40 row     The read is picked; a round counts when it
                    hits to its bank, with 40 writes to other   came from the urgent tier after write-mode
                    banks sent from 60 cycles before to 40      picks; at least one round must count
                    cycles after it
 wr_data_stall      Six writes on one port with W held for 600  All other reads and writes finish inside
                    to 1500 cycles, reads and writes on other   the stall
-                   lines from every port
+                   lines from every port; AXI bank cap raised
+                   to 16
 wr_reset           Reset for 1 to 12 cycles with writes in     Traffic after the reset answered and read
                    flight and three writes waiting for data,   back exactly; at least one AW accepted in
                    then a write and a read per port offered    the first cycle the ports are open
@@ -279,6 +291,9 @@ wr_starve_pinned   A write without data while 48 row hits      Hits finish durin
                    pass it; a full write polled with four      write is picked within 1500 cycles
                    reads outstanding while row hits pass it    (design review finding 4, second review
                                                                case 3)
+wr_strobe_lanes    80 narrow INCR bursts from any byte and     Each line read back holds only the bytes
+                   narrow WRAP bursts, WSTRB set on every      of the beats' own lanes
+                   lane outside each beat's lanes
 wr_watermark       WRITE_HIGH 8, WRITE_LOW 2, MIN_BATCH 2 and  At least WRITE_HIGH minus WRITE_LOW
                    MODE_TIMEOUT 1023. Ports 0 and 1 keep       writes picked within 200 cycles of the
                    reads of one bank and row queued in         last write's admit event, and all eight
@@ -318,6 +333,14 @@ csr_errors         FIXED read, WRAP write of three beats,        Status bit, ERR
                    missing WLAST on every port; a back-end       cleared, write one to clear
                    return with its error flag; unmapped and
                    refused APB accesses
+err_capture        For each kind in turn, with ERR_STATUS        ERR_STATUS, ERR_INFO source and kind, and
+                   clear: a FIXED read, a read beyond            ERR_ADDR as the register page gives it for
+                   capacity, a write without WLAST, a read       the kind; OVERFLOW low on the first
+                   returned with the error flag, and (default    error, high after the second with the
+                   build) a coherent read beyond capacity and    capture unchanged, and still high after
+                   one without a credit; then a second error     ERR_STATUS is cleared
+                   of the same kind from another port or
+                   subchannel
 quiesce_remap      Random traffic on three ports; twice, set     No AR or AW taken during quiesce, IDLE
                    QUIESCE, poll IDLE, move the subchannel,      rises, every write accepted; data and
                    bank and bank-group bits, set hash masks      responses checked under each map
@@ -330,11 +353,16 @@ csr_reset          Registers programmed, traffic running,        The opening rea
                    reset for 1 to 10 cycles with an APB read,    a protected write is refused, every
                    then a protected write, and AR and AW on      register at its reset value, traffic
                    every port waiting as the block opens         answered
+err_overflow       On every port an early WLAST, a missing       ERR_ADDR of each kind as the register
+                   WLAST and two back-end return errors, each    page gives it, OVERFLOW set by the second
+                   second error while the first is held; two     error and clear after the next capture
+                   coherent requests beyond capacity and a
+                   coherent read with a return error
 =================  ============================================  ==========================================
 
-The register page leaves open which address an AXI port reports with an
-error. ``csr_errors`` accepts the burst address or the line address for a
-FIXED read, and the burst address or zero for a WLAST error.
+``csr_errors``, ``err_capture`` and ``err_overflow`` expect the address that
+the register page gives for each error kind, and OVERFLOW for every error that
+arrives while a capture is held.
 
 ``csr_errors`` checks ``irq`` after every error, enable change and clear, and
 drives the coherent credit and capacity errors through the home-node model in
@@ -401,6 +429,19 @@ coh_starve        All three ports keep eight single-line       Worst wait from a
                   bank in each subchannel; the home node       of warm-up, printed with the mean; fails
                   keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
                   to other rows of that bank; refresh on       coherent picks per subchannel
+coh_latency       The AXI load of ``coh_starve``; the home     Wait of every coherent request from its
+                  node keeps 16 reads outstanding per          admit event to its pick event, warm-up and
+                  subchannel, one in four to other rows of     drain included; fails above 256 cycles or
+                  the saturated bank and the rest on the       with fewer than 100 coherent picks per
+                  other banks; refresh on; 20,000 cycles       subchannel. The worst wait on the
+                                                               saturated bank and on the others is
+                                                               printed with the count above 256
+coh_ack_bound     For 10,000 cycles the home node sends a      Every cycle in which a WriteAck is owed
+                  request every cycle: ReadLines with 5%       (from its admit event, or from the cycle
+                  WriteFulls and 1% WriteFulls beyond          after arrival beyond capacity) followed by
+                  capacity. Read latency 4 to 8 cycles, bank   a WriteAck within 11 cycles. The worst
+                  busy 1 cycle, credit delay 1 to 2            gap, the worst owed time and the share of
+                                                               cycles with read data are printed
 coh_pool_full     Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
                   and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
                   1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
@@ -417,8 +458,8 @@ coh_quiesce       QUIESCE with an idle home node holding 32    IDLE within 64 cy
 coh_errors        A ReadLine, WriteFull and WritePartial       Request dropped and never admitted;
                   without a credit once the 16 credits of a    COH_CREDIT and COH_DECODE set, ERR_INFO
                   subchannel are held by slow reads; a         source 3 with the kind of the first error,
-                  ReadLine, WriteFull and WritePartial         ERR_ADDR zero, capture kept while a bit
-                  beyond capacity on each subchannel, twice;   stays set; error responses without
+                  ReadLine, WriteFull and WritePartial         ERR_ADDR its line, OVERFLOW for the later
+                  beyond capacity on each subchannel, twice;   ones; error responses without
                   IRQ_ENABLE changed between them              admission and every credit back; ``irq``
                                                                follows ERR_STATUS and IRQ_ENABLE
 coh_reset         Four resets of 1 to 12 cycles, 60 to 400     No old response delivered, no credit kept
@@ -426,20 +467,24 @@ coh_reset         Four resets of 1 to 12 cycles, 60 to 400     No old response d
                   requests and AXI traffic; read latency 20    cycle after the first grant, traffic after
                   to 150 cycles; four requests queued for      the reset answered and every credit back
                   the reopening
+coh_ack_gaps      The home node sends whenever it holds a      The WriteAck bound of the interface
+                  credit, 2% WriteFull and the rest ReadLine   specification in every cycle; at least
+                  to random lines, for 12,000 cycles; read     200 WriteAcks and 1,000 cycles of ReadData
+                  latency 4 to 6 cycles                        while a WriteAck is owed
 coh_stray_return  On each subchannel, 16 reads held by the     No credit granted while the 16 reads
                   back end use up every credit, then the home  wait, the home node never granted more
                   node returns one and then three credits it   than its 16, every credit back after the
                   does not hold; 40 mixed requests after       reads; the traffic after answered
 ================  ===========================================  ==========================================
 
-``coh_starve`` sets a refresh period of 1,400 cycles and a blackout of 120
-cycles, which is DDR5 refresh (3.9 us, about 300 ns) at 360 MHz rounded up.
-The other back-end timings are the defaults. The 4-cycle admission bound of
-``coh_pool_full`` follows from the coherent queue being registered on arrival,
-admitted first in the next cycle and reported one cycle later, with one cycle
-of margin. The 64-cycle IDLE bound of ``coh_quiesce`` allows for 32 credits
-returned at one per cycle per subchannel with gaps, the APB polling and the
-pipeline.
+``coh_starve`` and ``coh_latency`` set a refresh period of 1,400 cycles and a
+blackout of 120 cycles, which is DDR5 refresh (3.9 us, about 300 ns) at 360 MHz
+rounded up. The other back-end timings are the defaults. The 4-cycle admission
+bound of ``coh_pool_full`` follows from the coherent queue being registered on
+arrival, admitted first in the next cycle and reported one cycle later, with
+one cycle of margin. The 64-cycle IDLE bound of ``coh_quiesce`` allows for 32
+credits returned at one per cycle per subchannel with gaps, the APB polling and
+the pipeline.
 
 Each coherent test also prints the credit account of each subchannel and the
 worst arrival-to-admission, admission-to-dispatch and arrival-to-response
@@ -538,6 +583,34 @@ dt_sweep    min      2          Peak equal to the bound for every k
 row_hits    default  1, 3, 4    97.4%, 97.9% and 97.9% of the FR-FCFS count
 row_hits    min      2, 5       98.9% and 99.0% of the FR-FCFS count
 ==========  =======  =========  =================================================
+
+Formal proofs
+-------------
+
+``make formal`` proves the invariants of the scheduler's age matrix and
+counters, the free list, the credit counter and the hazard CAM on copies
+built with 8 entries and 4 banks. It fails on any result short of a full
+proof. The same properties are concurrent assertions in the simulation suite
+at the shipped size. The harnesses, their assumptions and the starvation bound
+are described in Formal proofs, the guide beside the harnesses in ``dv/formal``.
+
+======================  ==========================================  ======================
+Unit (size)             Property                                    Result
+======================  ==========================================  ======================
+Age matrix (8)          Strict total order over the valid           Proved, k-induction
+                        entries, new entry youngest
+Free list (8)           No item lost or duplicated with 1 or 2      Proved, PDR
+                        frees per cycle, lowest free item taken
+Counters (8, 4 banks)   Urgent after at most ``T + 1`` passes       Proved, k-induction
+                        (RTL), urgent entry never passed and
+                        picked within ``N - 1`` picks (model of
+                        the pick)
+Credit counter (16, 4)  Count within 0 to ``Max``, no take at       Proved, PDR
+                        zero, credits conserved
+Hazard CAM (8)          One tail per line, a tail for every line    Not run until the unit
+                        with a valid entry                          has ``Entries``,
+                                                                    k-induction then
+======================  ==========================================  ======================
 
 Mutants
 -------

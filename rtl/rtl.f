@@ -1,6 +1,8 @@
 rtl/lmf_pkg.sv
 rtl/lmf_rst_sync.sv
 rtl/lmf_fifo.sv
+rtl/lmf_free_list.sv
+rtl/lmf_credit_count.sv
 rtl/lmf_ram_1r1w.sv
 rtl/lmf_addr_map.sv
 rtl/lmf_axi_split.sv
@@ -31,6 +33,7 @@ rtl/lmf_qos_bucket.sv
 rtl/lmf_qos_share.sv
 rtl/lmf_qos_timer.sv
 rtl/lmf_qos.sv
+rtl/lmf_csr_err.sv
 rtl/lmf_csr.sv
 rtl/lmf_top.sv
 rtl/lmf_top_min.sv

@@ -18,6 +18,7 @@ localparam int CsrIrqEnable = 12'h024;
 localparam int CsrErrInfo = 12'h028;
 localparam int CsrErrAddrLo = 12'h02C;
 localparam int CsrErrAddrHi = 12'h030;
+localparam bit [31:0] ErrInfoOverflow = 32'h0001_0000;
 
 class write_gen extends read_gen;
   int partial_percent = 50;
@@ -233,6 +234,14 @@ class wr_monitor;
     foreach (live[subch, entry]) live[subch][entry] = -1;
   endfunction
 
+  // Pop probe reads only from inside the class. Verilator reaches an
+  // associative array through a class handle with a const accessor, so a
+  // pop_front through the handle does not compile.
+  function void take_probe(int port, int id, output line_data_t data, output bit [1:0] resp);
+    data = probe_data[port][id].pop_front();
+    resp = probe_resp[port][id].pop_front();
+  endfunction
+
   // A reset shorter than a cycle can fall and rise between two falling edges,
   // so catch its falling edge here as well. Every admission and open port seen
   // before it belongs to the old state.
@@ -438,8 +447,7 @@ task automatic probe_line(lmf_env env, wr_monitor monitor, int port, longint uns
     resp = RespSlvErr;
     return;
   end
-  data = monitor.probe_data[port][id].pop_front();
-  resp = monitor.probe_resp[port][id].pop_front();
+  monitor.take_probe(port, id, data, resp);
   monitor.probe_admit = monitor.find_admit(line, 0, port, start);
 endtask
 
@@ -519,7 +527,7 @@ class csr_map;
     this.build_min = build_min;
     coh_built = !build_min;
     add(12'h000, "ID", AccessRo, 32'h4C4D4645, 0);
-    add(12'h004, "VERSION", AccessRo, 32'h00010000, 0);
+    add(12'h004, "VERSION", AccessRo, 32'h00010001, 0);
     add(12'h008, "BUILD", AccessRo, build_min ? 32'h0 : 32'h7, 0);
     add(12'h010, "CTRL", AccessRw, 32'h0, 32'h1);
     add(12'h014, "STATUS", AccessLive, 32'h0, 0);
@@ -543,7 +551,7 @@ class csr_map;
     add(12'h144, "ADM_ALPHA", AccessProt, 32'h00000100, 32'h07070707);
     add(12'h148, "ADM_ROB_LIMIT", AccessProt, build_min ? 32'h00161515 : 32'h00101010,
         32'h007F7F7F);
-    add(12'h14C, "ADM_BANK_QUEUE", AccessProt, 32'h00000010, 32'h0000003F);
+    add(12'h14C, "ADM_BANK_QUEUE", AccessProt, 32'h00000004, 32'h0000003F);
     add(12'h150, "ADM_WEIGHT", AccessProt, 32'h00010101, 32'h000F0F0F);
     add(12'h160, "SCH_WATERMARK", AccessProt, 32'h00080820, 32'h007F7F7F);
     add(12'h164, "SCH_TIMEOUT", AccessProt, 32'h02000080, 32'h0FFF03FF);
@@ -634,12 +642,15 @@ class csr_map;
     return "";
   endfunction
 
-  // Record an error the way ERR_STATUS, ERR_INFO and ERR_ADDR capture it
+  // Record an error the way ERR_STATUS, ERR_INFO and ERR_ADDR capture it. An
+  // error while a capture is held sets ERR_INFO.OVERFLOW.
   function void note_error(int kind, int source, longint unsigned addr);
     if (value[12'h020] == 0) begin
       value[12'h028] = (kind << 8) | source;
       value[12'h02C] = addr[31:0];
       value[12'h030] = 32'(addr[39:32]);
+    end else begin
+      value[12'h028] |= ErrInfoOverflow;
     end
     value[12'h020] |= 32'd1 << kind;
   endfunction
