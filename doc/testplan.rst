@@ -475,6 +475,9 @@ coh_stray_return  On each subchannel, 16 reads held by the     No credit granted
                   back end use up every credit, then the home  wait, the home node never granted more
                   node returns one and then three credits it   than its 16, every credit back after the
                   does not hold; 40 mixed requests after       reads; the traffic after answered
+coh_absent        Min build only: 16 rounds of coherent        Every coherent output, the response
+                  requests without credits next to AXI         payload included, zero at every edge
+                  traffic, then QUIESCE                        after the first reset
 ================  ===========================================  ==========================================
 
 ``coh_starve`` and ``coh_latency`` set a refresh period of 1,400 cycles and a

@@ -51,6 +51,7 @@ package lmf_tests_pkg;
   `include "coh_reset.svh"
   `include "coh_stray_return.svh"
   `include "coh_ack_gaps.svh"
+  `include "coh_absent.svh"
   `include "bw_share.svh"
   `include "dt_sweep.svh"
   `include "dt_reach.svh"
@@ -252,6 +253,10 @@ package lmf_tests_pkg;
       end
       "coh_stray_return": begin
         coh_stray_return_test test = new();
+        return test;
+      end
+      "coh_absent": begin
+        coh_absent_test test = new();
         return test;
       end
       "coh_ack_gaps": begin
