@@ -621,10 +621,14 @@ Mutants
 The mutation run measures how well the suite catches faults in the RTL. Each
 of its 30 mutants is a deliberate one-line fault, planted in a scratch copy of
 the repository and never in the product, and each is run against one suite
-test. A mutant is killed when that test fails. The lines were drawn with
-``dv/mutants/draw.sh new 1``, 15 in control logic and 15 in data paths, and
-``dv/mutants/README.rst`` describes the draw, the operators and the rules of
-the table ``dv/mutants/table.tsv``.
+test. A mutant is killed when that test fails. ``dv/mutants/README.rst``
+describes the draw, the operators and the rules of the table
+``dv/mutants/table.tsv``.
+
+The first 30 lines were drawn with ``dv/mutants/draw.sh new 1``, 15 in control
+logic and 15 in data paths. After the RTL changed, the lines of M24, M26 and
+M29 were gone, so those rows were dropped with ``draw.sh prune`` and three
+data rows (M31 to M33) were drawn with ``draw.sh add 2``.
 
 Run it with ``make mutants OUT=build JOBS=2``. It first checks that every
 row's test passes unmutated, then prints one line per mutant and a summary,
@@ -632,13 +636,14 @@ and it fails when a mutant survives without a waiver. A timeout or a build
 error is never a kill. At most two rows may be waived, and only once the
 mutant has been proved equivalent with ``make equiv``, which the run repeats.
 With ``JOBS=2`` on an 8-core machine shared with other jobs (load average
-about 60) the run took 11.6 minutes.
+about 80) the run took 7.6 minutes.
 
-Three tests were added for mutants that the suite missed: ``dt_reach``
-(the best-effort class must fill up to the bound of the class rule),
+Four tests were added for mutants that the suite missed: ``dt_reach`` (the
+best-effort class must fill up to the bound of the class rule),
 ``coh_stray_return`` (a credit returned that the home node does not hold must
-not be granted again) and ``wr_watermark`` (write mode must start at
-WRITE_HIGH and hold until WRITE_LOW).
+not be granted again), ``wr_watermark`` (write mode must start at WRITE_HIGH
+and hold until WRITE_LOW) and ``coh_absent`` (the min build drives every
+coherent output to zero).
 
 ====  ==================  =======  ================  ============================  ========
 Id    Unit                Class    Operator          Test                          Result
@@ -666,16 +671,16 @@ M20   lmf_addr_map        data     fill_zero_to_one  rd_random 1 default        
 M21   lmf_csr             data     fill_zero_to_one  csr_errors 1 default          killed
 M22   lmf_rob_ring        data     fill_zero_to_one  rd_random 1 default           waived
 M23   lmf_axi_split       data     drop_not          idle_latency 1 default        killed
-M24   lmf_csr             data     fill_zero_to_one  csr_errors 1 default          killed
 M25   lmf_rob_arb         data     one_to_zero       rd_smoke 1 default            killed
-M26   lmf_csr             data     fill_zero_to_one  coh_errors 1 default          killed
 M27   lmf_axi_split       data     bitand_to_or      rd_random 1 default           killed
 M28   lmf_coh_rsp         data     add_to_sub        coh_errors 1 default          killed
-M29   lmf_axi_rd          data     fill_zero_to_one  rd_random 1 default           killed
 M30   lmf_csr             data     bitand_to_or      csr_regs 1 default            killed
+M31   lmf_addr_map        data     add_to_sub        rd_random 1 default           killed
+M32   lmf_csr             data     fill_zero_to_one  csr_regs 1 default            survived
+M33   lmf_top             data     fill_zero_to_one  coh_absent 2 min              killed
 ====  ==================  =======  ================  ============================  ========
 
-24 mutants are killed and two are waived. Both waived mutants were proved
+23 mutants are killed and two are waived. Both waived mutants were proved
 equivalent on their unit:
 
 - M19 changes the flop branch of ``lmf_ram_1r1w``, which is built only for a
@@ -685,7 +690,7 @@ equivalent on their unit:
   ``lmf_rob_ring``. That value is returned only when a bit of ``upper`` is
   set, and the loop then overwrites it.
 
-The four survivors are equivalent as well, but the limit of two waivers leaves
+The five survivors are equivalent as well, but the limit of two waivers leaves
 them failing, so ``make mutants`` fails until that limit or the table changes.
 
 - M04 and M05 extend a loop to entry 64 of a 64-entry vector. The extra
@@ -697,4 +702,8 @@ them failing, so ``make mutants`` fails until that limit or the table changes.
   compares as a black box.
 - M12 leaves ``order_tail`` set when an entry is picked. Every use of it is
   qualified by the entry's valid bit, and a new allocation overwrites it. The
-  equivalence check of ``lmf_hazard`` gave no answer within its 600 s budget.
+  equivalence check of ``lmf_hazard`` gave no answer, also with a budget of
+  2,400 s.
+- M32 resets the APB write-data register to ones. The register is loaded in
+  the setup phase of every transfer before any use. Proved equivalent on
+  ``lmf_csr``.
