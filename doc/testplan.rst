@@ -431,9 +431,10 @@ coh_starve        All three ports keep eight single-line       Worst wait from a
                   to other rows of that bank; refresh on       coherent picks per subchannel
 coh_latency       The AXI load of ``coh_starve``; the home     Wait of every coherent request from its
                   node keeps 16 reads outstanding per          admit event to its pick event, warm-up and
-                  subchannel, one in four to other rows of     drain included; fails above 256 cycles or
-                  the saturated bank and the rest on the       with fewer than 100 coherent picks per
-                  other banks; refresh on; 20,000 cycles       subchannel. The worst wait on the
+                  subchannel, 4 of them (from queueing to      drain included; fails above 256 cycles or
+                  pick) on other rows of the saturated bank    with fewer than 100 coherent picks per
+                  and the rest on other banks; refresh on;     subchannel. The worst wait on the
+                  20,000 cycles
                                                                saturated bank and on the others is
                                                                printed with the count above 256
 coh_ack_bound     For 10,000 cycles the home node sends a      Every cycle in which a WriteAck is owed
@@ -523,6 +524,12 @@ dt_sweep    Reserves of 16 (0 in the min build), 4, 2     Peak BE occupancy from
             30 to 50, read latency 4 to 10
 dt_reach    As ``dt_sweep``                               As ``dt_sweep``, and also fails when the peak
                                                           of any exponent stays below the bound
+row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
+            single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
+            region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
+            bank 0 and differ in row only, so the         count of the trace served in arrival order is
+            streams meet in the same banks. Read latency  printed beside them
+            10 to 40
 row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
             single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
             region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
