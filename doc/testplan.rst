@@ -643,7 +643,7 @@ and it fails when a mutant survives without a waiver. A timeout or a build
 error is never a kill. At most two rows may be waived, and only once the
 mutant has been proved equivalent with ``make equiv``, which the run repeats.
 With ``JOBS=2`` on an 8-core machine shared with other jobs (load average
-about 80) the run took 7.6 minutes.
+20 to 50) the run took 4.8 minutes.
 
 Four tests were added for mutants that the suite missed: ``dt_reach`` (the
 best-effort class must fill up to the bound of the class rule),
