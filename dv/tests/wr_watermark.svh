@@ -108,6 +108,12 @@ class wr_watermark_test extends wr_test_base;
       return;
     end
 
+    // Reads stay pending, so no write may go before WriteHigh of them wait
+    if (picked > 0) begin
+      error($sformatf(
+            "%s: %0d writes picked before the last of %0d was admitted", what, picked, WriteHigh));
+    end
+
     // Write mode starts at WriteHigh and holds until WriteLow is reached
     env.wait_cycles(Window);
     foreach (picks_at[i]) if (picks_at[i] <= last_admit + Window) early++;
