@@ -17,12 +17,12 @@ make_copy() {
   cp -r "$out/source" "$1"
 }
 
-# Run one test in a copy, print its status and seconds
+# Run one test in a copy with its own build folder, print its status and seconds
 run_test() {
-  local copy=$1 test=$2 seed=$3 build=$4 limit=$5 start status
+  local copy=$1 test=$2 seed=$3 build=$4 limit=$5 build_dir=$6 start status
   start=$(date +%s)
   (cd "$copy" && timeout --kill-after=10 "$limit" make --no-print-directory run-one \
-    TEST="$test" SEED="$seed" BUILD="$build" OUT="$copy/build") >"$copy/make.$test.$seed.$build.log" 2>&1
+    TEST="$test" SEED="$seed" BUILD="$build" OUT="$build_dir") >"$copy/make.$test.$seed.$build.log" 2>&1
   status=$?
   echo "$status $(($(date +%s) - start))"
 }
@@ -54,8 +54,11 @@ table_rows() {
 # Baseline: run one suite line on the unmutated copy
 baseline_one() {
   local test=$1 seed=$2 build=$3 result status seconds
-  read -r status seconds < <(run_test "$out/base" "$test" "$seed" "$build" 1800)
-  result=$(judge "$status" "$out/base/build/tests/$test.$seed.$build.log" "$test" "$seed" "$build")
+  # Parallel compiles into one fresh cache were seen to lose tests, so each
+  # baseline line builds in a folder of its own.
+  local build_dir=$out/base/build.$test.$seed.$build
+  read -r status seconds < <(run_test "$out/base" "$test" "$seed" "$build" 1800 "$build_dir")
+  result=$(judge "$status" "$build_dir/tests/$test.$seed.$build.log" "$test" "$seed" "$build")
   echo "$test $seed $build $result $seconds" >"$out/base/$test.$seed.$build.result"
   echo "baseline: $test seed $seed build $build $result in ${seconds}s"
 }
@@ -86,7 +89,7 @@ mutant_one() {
 
   read -r _ _ _ _ seconds < "$out/base/$test.$seed.$build.result"
   limit=$((60 + timeout_factor * seconds))
-  read -r status seconds < <(run_test "$copy" "$test" "$seed" "$build" "$limit")
+  read -r status seconds < <(run_test "$copy" "$test" "$seed" "$build" "$limit" "$copy/build")
   result=$(judge "$status" "$copy/build/tests/$test.$seed.$build.log" "$test" "$seed" "$build")
   case "$result" in
     failed) result=killed ;;
