@@ -294,11 +294,11 @@ wr_starve_pinned   A write without data while 48 row hits      Hits finish durin
 wr_strobe_lanes    80 narrow INCR bursts from any byte and     Each line read back holds only the bytes
                    narrow WRAP bursts, WSTRB set on every      of the beats' own lanes
                    lane outside each beat's lanes
-wr_watermark       WRITE_HIGH 8, WRITE_LOW 2, MIN_BATCH 2 and  At least WRITE_HIGH minus WRITE_LOW
-                   MODE_TIMEOUT 1023. Ports 0 and 1 keep       writes picked within 200 cycles of the
-                   reads of one bank and row queued in         last write's admit event, and all eight
-                   subchannel 0; port 2 sends eight full-line  picked in the end; four rounds
-                   writes to eight other banks
+wr_watermark       WRITE_HIGH 8, WRITE_LOW 2, MIN_BATCH 2 and  No write picked before the eighth is
+                   MODE_TIMEOUT 1023. Ports 0 and 1 keep       admitted; at least WRITE_HIGH minus
+                   reads of one bank and row queued in         WRITE_LOW picked within 200 cycles of the
+                   subchannel 0; port 2 sends eight full-line  last write's admit event, and all eight
+                   writes to eight other banks                 picked in the end; four rounds
 =================  ==========================================  ==========================================
 
 The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row
@@ -717,32 +717,31 @@ describes the draw, the operators and the rules of the table
 ``dv/mutants/table.tsv``.
 
 The first 30 lines were drawn with ``dv/mutants/draw.sh new 1``, 15 in control
-logic and 15 in data paths. After the RTL changed, the lines of M24, M26 and
-M29 were gone, so those rows were dropped with ``draw.sh prune`` and three
-data rows (M31 to M33) were drawn with ``draw.sh add 2``.
+logic and 15 in data paths. As the RTL changed, the lines of M24, M26 and M29
+and later those of M02 and M04 were gone. Their rows were dropped with
+``draw.sh prune``, and the table was topped up with ``draw.sh add 2`` (M31 to
+M33) and ``draw.sh add 3`` (M34 and M35).
 
 Run it with ``make mutants OUT=build JOBS=2``. It first checks that every
 row's test passes unmutated, then prints one line per mutant and a summary,
 and it fails when a mutant survives without a waiver. A timeout or a build
 error is never a kill. At most two rows may be waived, and only once the
 mutant has been proved equivalent with ``make equiv``, which the run repeats.
-With ``JOBS=2`` on an 8-core machine shared with other jobs (load average
-20 to 50) the run took 4.8 minutes.
+With ``JOBS=2`` on an 8-core machine shared with other jobs the run took 5.6
+minutes.
 
 Four tests were added for mutants that the suite missed: ``dt_reach`` (the
 best-effort class must fill up to the bound of the class rule),
 ``coh_stray_return`` (a credit returned that the home node does not hold must
-not be granted again), ``wr_watermark`` (write mode must start at WRITE_HIGH
-and hold until WRITE_LOW) and ``coh_absent`` (the min build drives every
-coherent output to zero).
+not be granted again), ``wr_watermark`` (no write goes in read mode while reads
+are pending, and write mode starts at WRITE_HIGH and holds until WRITE_LOW)
+and ``coh_absent`` (the min build drives every coherent output to zero).
 
 ====  ==================  =======  ================  ============================  ========
 Id    Unit                Class    Operator          Test                          Result
 ====  ==================  =======  ================  ============================  ========
 M01   lmf_axi_wr          control  inc_to_dec        quiesce_wdata 1 default       killed
-M02   lmf_bank_track      control  drop_not          rd_random 1 default           killed
 M03   lmf_admit_class     control  sub_to_add        dt_reach 1 default            killed
-M04   lmf_bank_track      control  lt_to_le          rd_random 1 default           survived
 M05   lmf_sched_qualify   control  lt_to_le          wr_random 1 default           survived
 M06   lmf_coh_credit      control  fill_zero_to_one  coh_stray_return 1 default    killed
 M07   lmf_rob_bank        control  fill_zero_to_one  rd_random 3 min               survived
@@ -769,9 +768,11 @@ M30   lmf_csr             data     bitand_to_or      csr_regs 1 default         
 M31   lmf_addr_map        data     add_to_sub        rd_random 1 default           killed
 M32   lmf_csr             data     fill_zero_to_one  csr_regs 1 default            survived
 M33   lmf_top             data     fill_zero_to_one  coh_absent 2 min              killed
+M34   lmf_sched_mode      control  eq_to_ne          wr_watermark 1 default        killed
+M35   lmf_csr             control  and_to_or         csr_regs 1 default            killed
 ====  ==================  =======  ================  ============================  ========
 
-23 mutants are killed and two are waived. Both waived mutants were proved
+24 mutants are killed and two are waived. Both waived mutants were proved
 equivalent on their unit:
 
 - M19 changes the flop branch of ``lmf_ram_1r1w``, which is built only for a
@@ -781,12 +782,12 @@ equivalent on their unit:
   ``lmf_rob_ring``. That value is returned only when a bit of ``upper`` is
   set, and the loop then overwrites it.
 
-The five survivors are equivalent as well, but the limit of two waivers leaves
+The four survivors are equivalent as well, but the limit of two waivers leaves
 them failing, so ``make mutants`` fails until that limit or the table changes.
 
-- M04 and M05 extend a loop to entry 64 of a 64-entry vector. The extra
-  iteration writes out of range and has no effect. Both proved equivalent on
-  their unit.
+- M05 extends a loop to entry 64 of a 64-entry vector. The extra iteration
+  writes out of range and has no effect. Proved equivalent on
+  ``lmf_sched_qualify``.
 - M07 sets the forward-buffer line of the min build's ROB bank to 63 instead
   of 0. That line is used as the RAM write address only while the write enable
   is low. The check reports a difference at the macro's address pins, which it
