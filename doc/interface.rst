@@ -363,27 +363,64 @@ Each class c has a reserve r_c and an exponent k_c in -3..3 (alpha_c = 2^k_c).
 The shared part is S = 64 minus the sum of the reserves. With occ_c the
 class's entries in the subchannel, u_c = max(0, occ_c - r_c) and F = S minus
 the sum of all u_c, a request of class c may be admitted when occ_c < r_c or
-u_c < alpha_c x F. The comparison is exact and uses shifts only: for k_c of 0
-or more it is u_c < F x 2^k_c, and for negative k_c it is u_c x 2^-k_c < F. A
-merged write must meet the same rule although it takes no
-entry. The register page gives the reset values and the refusal rules (the
-coherent reserve is at least 16 in the default build, and the reserves sum to
-at most 64). Class occupancy is readable per subchannel.
+u_c < alpha_c x F. The comparison uses shifts only: for k_c of 0 or more it is
+u_c < F x 2^k_c, and for negative k_c it is u_c x 2^-k_c < F. A merged write
+must meet the same rule although it takes no entry. The register page gives
+the reset values and the refusal rules (the coherent reserve is at least 16 in
+the default build, and the reserves sum to at most 64). Class occupancy is
+readable per subchannel.
+
+The rule is evaluated one cycle ahead. The allowance of cycle t is computed in
+cycle t - 1 from the class counts registered at the start of cycle t - 1, with
+one entry added to the class admitted in cycle t - 1 (a merged write counts as
+an entry here). Entries freed in cycle t - 1 still count. The counts of the
+allowance are therefore never below the true counts of cycle t, and because
+the rule only becomes harder to meet as any count rises, a class never passes
+its reserve or its threshold. An entry freed in cycle t - 1 counts toward the
+allowance of cycle t + 1, so admission can refuse a request in the one cycle
+after a free that the rule on the true counts would admit.
+
+A checker of this rule evaluates it at every admission on the true class
+counts of the admission cycle (entries freed in that cycle still count). It
+must not report a refusal as an error.
 
 Coherent credits bound the coherent class, so a coherent request always finds
 an entry: a credit returns to the home node only once the last resource of its
-request is freed.
+request is freed. The allowance lag does not break this, because a request
+sent on a returned credit reaches admission at least two cycles after the
+free, when the allowance no longer counts the freed entry.
 
-ROB limits and bank cap
-~~~~~~~~~~~~~~~~~~~~~~~
+ROB lines and bank cap
+~~~~~~~~~~~~~~~~~~~~~~
 
-Each AXI port p may hold at most ``rob_limit[p]`` ROB lines in each half of the
-ROB. In the default build 16 lines of each half are kept for coherent reads, so
-the limits sum to at most 48; in the min build to at most 64. An AXI request is
-not admitted while its bank already holds ``bank_queue_max`` (reset 4) AXI
-entries of the subchannel. An entry is counted from its admission until the
+Each half of the ROB holds 64 lines. In the default build 16 lines of each half
+are kept for coherent reads, one for each coherent credit of the subchannel,
+and the other 48 are AXI lines. In the min build all 64 are AXI lines. A
+coherent read takes its line at admission, and its line never
+counts against an AXI port.
+
+Each AXI port p has a reserve ``rob_reserve[p]`` and a cap ``rob_cap[p]``,
+both counted per half. The AXI lines not reserved form the shared part
+S_rob = (AXI lines) - (sum of the three reserves). With h_p the lines that
+port p holds in the half and v_p = max(0, h_p - rob_reserve[p]) its use of the
+shared part, an AXI read of port p may take a line of the half when
+
+* h_p < ``rob_cap[p]``, and
+* h_p < ``rob_reserve[p]`` or the sum of v_q over the three ports is below
+  S_rob.
+
+A line freed in the admission cycle can be counted as free. The reset cap of
+every port is its reserve plus the shared part, so the cap does not bind until
+you lower it.
+
+AXI reads and AXI writes are counted apart in each bank. An AXI read is not
+admitted while its bank already holds ``bank_queue_max`` (reset 4) AXI reads
+of the subchannel, and an AXI write is not admitted while its bank holds
+``bank_queue_max`` AXI writes. An entry is counted from its admission until the
 cycle after its command is sent, so a bank never holds more than
-``bank_queue_max`` AXI entries.
+``bank_queue_max`` AXI reads and as many AXI writes. Writes that wait for W
+data therefore never keep a read out of their bank. The AXI work ahead of a
+coherent request in one bank is at most 2 x ``bank_queue_max`` entries.
 
 Arbitration
 ~~~~~~~~~~~
@@ -391,14 +428,17 @@ Arbitration
 The coherent queue goes first. The AXI heads (each port's read queue for the
 subchannel and, when its head maps there, its write queue) are arbitrated by
 weighted round robin across ports, and a port alternates between its read and
-write heads. A head that cannot be admitted (class, ROB limit, bank cap, no
+write heads. A head that cannot be admitted (class, ROB line rule, bank cap, no
 free entry) does not take the slot from one that can.
 
 With QoS, each AXI port has one share account for both subchannels, filled in
 proportion to its weight. A port that has used its share is held back while a
 port of higher weight has a request waiting and is still under its own share,
-even if an admission slot then stays empty. With equal weights no port is ever
-held. Each port also has a token bucket (rate in 1/256 line per cycle and a
+even if an admission slot then stays empty. A port has a request waiting only
+while one of its heads could be admitted now but for the share. A head refused
+by the class rule, the ROB line rule, the bank cap or an empty token bucket,
+or one that finds no free entry or ROB line, does not count. With equal
+weights no port is ever held. Each port also has a token bucket (rate in 1/256 line per cycle and a
 burst size, rate 0 turns it off), and a port whose bucket is empty is not
 admitted. Every pool entry has a latency timer on a prescaled tick, and an
 entry turns urgent when its class's limit is reached (limit 0 turns it off).
@@ -489,8 +529,9 @@ What can delay C is therefore:
    * - The older coherent requests to the bank, each to another row
      - (Q - 1) x t_miss = 48
    * - The AXI entries of the bank when C is admitted (at most
-       ``bank_queue_max`` = 4), each urgent at worst. Only the one after each
-       coherent request is a row miss.
+       ``bank_queue_max`` = 4 when they are all reads, as in this case, or all
+       writes), each urgent at worst. Only the one after each coherent request
+       is a row miss.
      - 3 x t_miss + 1 x t_hit = 56
    * - Picks of older coherent requests to other banks in cycles where C
        could be picked, one cycle each
@@ -499,12 +540,13 @@ What can delay C is therefore:
      - 252
 
 In general the bound is t_RFC + Q x t_miss + m x t_miss + (A - m) x t_hit +
-16 - Q cycles, with A = ``bank_queue_max`` and m the smaller of A and Q - 1.
-The reset value of ``bank_queue_max`` (4) is chosen for it, because with 16
-the bound would be 348 cycles. The low cap has a cost: four writes of one
-port that wait for their W data fill their bank's cap, and every port's
-requests to that bank then wait for that data. You can raise the cap where
-the coherent bound is not needed. Note that the bound grows by 8 cycles for each
+16 - Q cycles, with A the AXI entries of the bank and m the smaller of A and
+Q - 1. The reset value of ``bank_queue_max`` (4) is chosen for it, because
+with 16 the bound would be 348 cycles. Reads and writes are capped apart, so
+a bank that holds both AXI reads and AXI writes can hold A = 8 entries, and
+the bound is then 284 cycles, above the target. The 256-cycle target holds
+for a bank saturated by AXI reads or by AXI writes, not by both. You can
+raise the cap where the coherent bound is not needed. Note that the bound grows by 8 cycles for each
 cycle added to t_miss and t_hit, so a change in the pick pipeline or the
 back-end timing needs it worked again.
 

@@ -174,12 +174,17 @@ idle_latency        24 single reads into an idle block             Cycles from A
 dispatch_rate       Single-line reads on random lines, IDs 0       Picks per subchannel per cycle over 10,000
                     to 255, all ports saturating; ten seeds per    cycles after 2,000 of warm-up; fails when
                     build                                          either subchannel is below 0.97
-rob_limits          Port 2 fills one bank per subchannel to        Every read answered, and each older line
-                    the bank cap with the banks slowed to 120      admitted only once its port holds its
-                    cycles. Ports 0 and 1, one ID each, read       ROB limit in the other half (design
-                    one line of the capped bank in the other       review finding 5)
+rob_limits          Port 2 fills one bank per subchannel to        Every read answered. The lines each port
+                    the bank cap with the banks slowed to 120      holds in its own half when its older line
+                    cycles. Ports 0 and 1, one ID each, read       is admitted are printed (design review
+                    one line of the capped bank in the other       finding 5)
                     subchannel, then 70 in their own; three
                     rounds
+rob_reserve_one     Reserves of 1 (4 for port 1 in the min         Port 2 holds exactly its reserve plus the
+                    build), port 2 capped at every AXI line and    shared part of half 0, both older reads
+                    holding all it may of half 0 behind a          admitted within 300 cycles, every read
+                    stalled R channel; ports 0 and 1 each read     answered in ID order within 6,000 cycles
+                    both halves with one ID, in opposite order     (ordering cases table)
 rob_slow_line       Port 0 reads one line of ID A that the back    More than 64 bursts answered while A is
                     end returns after 5,000 cycles, then 200       outstanding (more than the port's 64 ring
                     single-line reads of other IDs on other        slots), and A answered ahead of the later
@@ -221,7 +226,8 @@ are to be collected as covergroups in the bench.
   once dropping.
 - An AR offered in the first cycle after reset and accepted in the first
   cycle the ports open.
-- A port at its ROB limit in each half of the ROB.
+- A port at its ROB cap, and a port refused because the shared ROB lines are
+  all in use, in each half of the ROB.
 - A pick from every tier, and every mode.
 
 Write path
@@ -299,6 +305,11 @@ wr_watermark       WRITE_HIGH 8, WRITE_LOW 2, MIN_BATCH 2 and  No write picked b
                    reads of one bank and row queued in         WRITE_LOW picked within 200 cycles of the
                    subchannel 0; port 2 sends eight full-line  last write's admit event, and all eight
                    writes to eight other banks                 picked in the end; four rounds
+bank_cap_copy      Port 0 as a copy engine: bank_queue_max     Every read answered within 4,000 cycles
+                   single-line writes to one bank whose W      of its AR, every write done within 8,000
+                   data waits for the R data of a read of      cycles of the pass's start; bank_queue_max
+                   another row of that bank; bank_queue_max    16 and 4 (ordering cases table)
+                   programmed to 16, then to 4
 =================  ==========================================  ==========================================
 
 The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row
@@ -366,6 +377,14 @@ cycle and its admission three cycles later.
      - The merge rule, data of both writes in admission order, and every
        request answered within 3,000 cycles. Fails when no coherent write
        merges. Default build only
+   * - coh_axi_merge
+     - A coherent WriteFull or WritePartial to a line, then 0 to 10 cycles
+       later an AXI write to the line (W data 0 to 40 cycles late) and a
+       read of the line
+     - No admit event shows an AXI write merged into a coherent write, the
+       read and a read-back return the writes in admission order, every
+       request is answered within 3,000 cycles and every coherent write is
+       dispatched within 256 cycles of its admission. Default build only
    * - select_data_complete
      - A full or partial write whose only beat is held 0 to 8 cycles, into
        an idle block, three rounds
@@ -620,11 +639,17 @@ row_hits    Each port streams 2,048 sequential            Back-end commands that
             bank 0 and differ in row only, so the         count of the trace served in arrival order is
             streams meet in the same banks. Read latency  printed beside them
             10 to 40
+row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
+            single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
+            region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
+            bank 0 and differ in row only, so the         count of the trace served in arrival order is
+            streams meet in the same banks. Read latency  printed beside them
+            10 to 40
 ==========  ============================================  ==============================================
 
 The credit delay of ``dt_sweep`` holds picks to about 0.4 per cycle, so the
 pool fills until the class rule refuses. The short read latency keeps the
-ports' ROB limits from binding first.
+ROB line rule from binding first.
 
 Dynamic-threshold bound
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -701,9 +726,9 @@ Counters (8, 4 banks)   Urgent after at most ``T + 1`` passes       Proved, k-in
                         the pick)
 Credit counter (16, 4)  Count within 0 to ``Max``, no take at       Proved, PDR
                         zero, credits conserved
-Hazard CAM (8)          One tail per line, a tail for every line    Not run until the unit
-                        with a valid entry                          has ``Entries``,
-                                                                    k-induction then
+Hazard CAM (8)          One tail per line, a tail for every line    Proved, k-induction
+                        with a valid entry, under the registered
+                        pick
 ======================  ==========================================  ======================
 
 Mutants

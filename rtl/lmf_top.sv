@@ -245,10 +245,16 @@ module lmf_top
   logic  [   NumSubch-1:0][NumAxiPorts-1:0] port_eligible;
   logic  [   NumSubch-1:0][PoolEntries-1:0] qos_urgent;
   logic  [NumAxiPorts-1:0]                  port_waiting;
+  logic  [   NumSubch-1:0][NumAxiPorts-1:0] subch_admissible;
+  logic  [NumAxiPorts-1:0]                  port_admissible;
 
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
       port_waiting[port] = (|port_rd_valid[port]) || (|port_wr_valid[port]);
+      port_admissible[port] = 1'b0;
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        port_admissible[port] = port_admissible[port] || subch_admissible[subch][port];
+      end
     end
   end
 
@@ -265,6 +271,7 @@ module lmf_top
         .alloc(alloc),
         .pick(pick),
         .port_waiting(port_waiting),
+        .port_admissible(port_admissible),
         .port_eligible(port_eligible),
         .urgent(qos_urgent)
     );
@@ -275,7 +282,7 @@ module lmf_top
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the QoS unit reads these.
     logic unused_qos;
-    assign unused_qos = ^{qos_regs, port_waiting};
+    assign unused_qos = ^{qos_regs, port_waiting, port_admissible};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
@@ -290,6 +297,7 @@ module lmf_top
   logic       [   NumSubch-1:0][ NumSources-1:0] subch_wbuf_ready;
   logic       [   NumSubch-1:0][            1:0] rob_free_valid;
   rob_line_t  [   NumSubch-1:0][            1:0] rob_free_line;
+  source_t    [   NumSubch-1:0][            1:0] rob_free_source;
   logic       [   NumSubch-1:0]                  fwd_valid;
   rob_line_t  [   NumSubch-1:0]                  fwd_line;
   line_data_t [   NumSubch-1:0]                  fwd_data;
@@ -341,6 +349,7 @@ module lmf_top
         .admit_regs(admit_regs),
         .sched_regs(sched_regs),
         .port_eligible(port_eligible[subch]),
+        .port_admissible(subch_admissible[subch]),
         .qos_urgent(qos_urgent[subch]),
         .rd_req_valid(subch_rd_valid[subch]),
         .rd_req(subch_rd_req[subch]),
@@ -364,6 +373,7 @@ module lmf_top
         .be_refresh_busy(be_refresh_busy[subch]),
         .rob_free_valid(rob_free_valid[subch]),
         .rob_free_line(rob_free_line[subch]),
+        .rob_free_source(rob_free_source[subch]),
         .fwd_valid(fwd_valid[subch]),
         .fwd_line(fwd_line[subch]),
         .fwd_data(fwd_data[subch]),
@@ -410,6 +420,7 @@ module lmf_top
       .coh_line_hold(coh_line_hold),
       .free_valid(rob_free_valid),
       .free_line(rob_free_line),
+      .free_source(rob_free_source),
       .empty(rob_empty),
       /* verilator lint_off PINCONNECTEMPTY */
       // The error capture finds the erring line itself from the return.

@@ -25,7 +25,8 @@ import "DPI-C" function void lmf_model_set_sched(
 import "DPI-C" function void lmf_model_set_qos(
   input int prescale, input int latency_coh, input int latency_rt, input int latency_be,
   input int latency_wr);
-import "DPI-C" function void lmf_model_set_rob_limit(input int port, input int limit);
+import "DPI-C" function void lmf_model_set_rob_lines(input int port, input int reserve,
+                                                      input int cap);
 import "DPI-C" function void lmf_model_set_rt_level(input int port, input int level);
 
 // AXI handshakes, seen at the ports

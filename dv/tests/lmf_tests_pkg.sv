@@ -31,6 +31,8 @@ package lmf_tests_pkg;
   `include "wr_starve_pinned.svh"
   `include "wr_watermark.svh"
   `include "wr_strobe_lanes.svh"
+  `include "bank_cap_copy.svh"
+  `include "rob_reserve_one.svh"
   `include "csr_regs.svh"
   `include "csr_refuse.svh"
   `include "csr_errors.svh"
@@ -62,6 +64,7 @@ package lmf_tests_pkg;
   `include "wr_reuse_forward.svh"
   `include "bank_cap_race.svh"
   `include "coh_merge_edge.svh"
+  `include "coh_axi_merge.svh"
   `include "select_data_complete.svh"
   `include "fwd_select_candidate.svh"
   `include "merge_select_candidate.svh"
@@ -192,6 +195,14 @@ package lmf_tests_pkg;
         wr_strobe_lanes_test test = new();
         return test;
       end
+      "bank_cap_copy": begin
+        bank_cap_copy_test test = new();
+        return test;
+      end
+      "rob_reserve_one": begin
+        rob_reserve_one_test test = new();
+        return test;
+      end
       "csr_regs": begin
         csr_regs_test test = new();
         return test;
@@ -302,6 +313,10 @@ package lmf_tests_pkg;
       end
       "coh_merge_edge": begin
         coh_merge_edge_test test = new();
+        return test;
+      end
+      "coh_axi_merge": begin
+        coh_axi_merge_test test = new();
         return test;
       end
       "select_data_complete": begin
