@@ -742,17 +742,18 @@ describes the draw, the operators and the rules of the table
 ``dv/mutants/table.tsv``.
 
 The first 30 lines were drawn with ``dv/mutants/draw.sh new 1``, 15 in control
-logic and 15 in data paths. As the RTL changed, the lines of M24, M26 and M29
-and later those of M02 and M04 were gone. Their rows were dropped with
-``draw.sh prune``, and the table was topped up with ``draw.sh add 2`` (M31 to
-M33) and ``draw.sh add 3`` (M34 and M35).
+logic and 15 in data paths. As the RTL changed, the lines of M24, M26 and M29,
+then those of M02 and M04, and then that of M03 were gone. Their rows were
+dropped with ``draw.sh prune``, and the table was topped up with
+``draw.sh add 2`` (M31 to M33), ``draw.sh add 3`` (M34 and M35) and
+``draw.sh add 4`` (M36).
 
 Run it with ``make mutants OUT=build JOBS=2``. It first checks that every
 row's test passes unmutated, then prints one line per mutant and a summary,
 and it fails when a mutant survives without a waiver. A timeout or a build
 error is never a kill. At most two rows may be waived, and only once the
 mutant has been proved equivalent with ``make equiv``, which the run repeats.
-With ``JOBS=2`` on an 8-core machine shared with other jobs the run took 5.6
+With ``JOBS=2`` on an 8-core machine shared with other jobs the run took 4.0
 minutes.
 
 Four tests were added for mutants that the suite missed: ``dt_reach`` (the
@@ -766,7 +767,6 @@ and ``coh_absent`` (the min build drives every coherent output to zero).
 Id    Unit                Class    Operator          Test                          Result
 ====  ==================  =======  ================  ============================  ========
 M01   lmf_axi_wr          control  inc_to_dec        quiesce_wdata 1 default       killed
-M03   lmf_admit_class     control  sub_to_add        dt_reach 1 default            killed
 M05   lmf_sched_qualify   control  lt_to_le          wr_random 1 default           survived
 M06   lmf_coh_credit      control  fill_zero_to_one  coh_stray_return 1 default    killed
 M07   lmf_rob_bank        control  fill_zero_to_one  rd_random 3 min               survived
@@ -795,9 +795,10 @@ M32   lmf_csr             data     fill_zero_to_one  csr_regs 1 default         
 M33   lmf_top             data     fill_zero_to_one  coh_absent 2 min              killed
 M34   lmf_sched_mode      control  eq_to_ne          wr_watermark 1 default        killed
 M35   lmf_csr             control  and_to_or         csr_regs 1 default            killed
+M36   lmf_csr_err         control  lt_to_le          csr_errors 1 default          survived
 ====  ==================  =======  ================  ============================  ========
 
-24 mutants are killed and two are waived. Both waived mutants were proved
+23 mutants are killed and two are waived. Both waived mutants were proved
 equivalent on their unit:
 
 - M19 changes the flop branch of ``lmf_ram_1r1w``, which is built only for a
@@ -807,12 +808,12 @@ equivalent on their unit:
   ``lmf_rob_ring``. That value is returned only when a bit of ``upper`` is
   set, and the loop then overwrites it.
 
-The four survivors are equivalent as well, but the limit of two waivers leaves
+The five survivors are equivalent as well, but the limit of two waivers leaves
 them failing, so ``make mutants`` fails until that limit or the table changes.
 
-- M05 extends a loop to entry 64 of a 64-entry vector. The extra iteration
-  writes out of range and has no effect. Proved equivalent on
-  ``lmf_sched_qualify``.
+- M05 and M36 extend a loop one entry past the end of a vector. The extra
+  iteration reads or writes out of range and has no effect. Both proved
+  equivalent on their unit (``lmf_sched_qualify`` and ``lmf_csr_err``).
 - M07 sets the forward-buffer line of the min build's ROB bank to 63 instead
   of 0. That line is used as the RAM write address only while the write enable
   is low. The check reports a difference at the macro's address pins, which it
