@@ -327,6 +327,11 @@ wr_starve_pinned   A write without data while 48 row hits      Hits finish durin
 wr_strobe_lanes    80 narrow INCR bursts from any byte and     Each line read back holds only the bytes
                    narrow WRAP bursts, WSTRB set on every      of the beats' own lanes
                    lane outside each beat's lanes
+wr_watermark       WRITE_HIGH 8, WRITE_LOW 2, MIN_BATCH 2 and  No write picked before the eighth is
+                   MODE_TIMEOUT 1023. Ports 0 and 1 keep       admitted; at least WRITE_HIGH minus
+                   reads of one bank and row queued in         WRITE_LOW picked within 200 cycles of the
+                   subchannel 0; port 2 sends eight full-line  last write's admit event, and all eight
+                   writes to eight other banks                 picked in the end; four rounds
 bank_cap_copy      Port 0 as a copy engine: bank_queue_max     Every read answered within 4,000 cycles
                    single-line writes to one bank whose W      of its AR, every write done within 8,000
                    data waits for the R data of a read of      cycles of the pass's start; bank_queue_max
@@ -610,6 +615,13 @@ coh_err_quiesce   16 requests per subchannel beyond capacity   IDLE within 11 cy
                   QUIESCE 0 to 24 cycles after they are        outstanding; one error WriteAck per
                   queued; six rounds                           write; at least one QUIESCE with a
                                                                request outstanding
+coh_stray_return  On each subchannel, 16 reads held by the     No credit granted while the 16 reads
+                  back end use up every credit, then the home  wait, the home node never granted more
+                  node returns one and then three credits it   than its 16, every credit back after the
+                  does not hold; 40 mixed requests after       reads; the traffic after answered
+coh_absent        Min build only: 16 rounds of coherent        Every coherent output, the response
+                  requests without credits next to AXI         payload included, zero at every edge
+                  traffic, then QUIESCE                        after the first reset
 ================  ===========================================  ==========================================
 
 ``coh_starve`` and ``coh_latency`` set a refresh period of 1,400 cycles and a
@@ -656,6 +668,20 @@ dt_sweep    Reserves of 16 (0 in the min build), 4, 2     Peak BE occupancy from
             random lines for 500 cycles of loading and    Fails when either peak exceeds the bound, or
             2,000 of measuring, then drain. Credit delay  when the class never passes its reserve
             30 to 50, read latency 4 to 10
+dt_reach    As ``dt_sweep``                               As ``dt_sweep``, and also fails when the peak
+                                                          of any exponent stays below the bound
+row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
+            single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
+            region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
+            bank 0 and differ in row only, so the         count of the trace served in arrival order is
+            streams meet in the same banks. Read latency  printed beside them
+            10 to 40
+row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
+            single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
+            region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
+            bank 0 and differ in row only, so the         count of the trace served in arrival order is
+            streams meet in the same banks. Read latency  printed beside them
+            10 to 40
 row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
             single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
             region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
@@ -746,7 +772,6 @@ Hazard CAM (8)          One tail per line, a tail for every line    Proved, k-in
                         with a valid entry, under the registered
                         pick
 ======================  ==========================================  ======================
-=======
 Coverage
 --------
 
@@ -866,3 +891,99 @@ about as many minutes as it uses processor time, which is close to 10. To stay
 well under that, keep ``OUT`` between runs: Verilator skips a build whose
 sources have not changed, and the target then only relinks and runs the
 suite, which took under 2 minutes here.
+=======
+
+Mutants
+-------
+
+The mutation run measures how well the suite catches faults in the RTL. Each
+of its 30 mutants is a deliberate one-line fault, planted in a scratch copy of
+the repository and never in the product, and each is run against one suite
+test. A mutant is killed when that test fails. ``dv/mutants/README.rst``
+describes the draw, the operators and the rules of the table
+``dv/mutants/table.tsv``.
+
+The first 30 lines were drawn with ``dv/mutants/draw.sh new 1``, 15 in control
+logic and 15 in data paths. As the RTL changed, the lines of M24, M26 and M29,
+then those of M02 and M04, and then that of M03 were gone. Their rows were
+dropped with ``draw.sh prune``, and the table was topped up with
+``draw.sh add 2`` (M31 to M33), ``draw.sh add 3`` (M34 and M35) and
+``draw.sh add 4`` (M36).
+
+Run it with ``make mutants OUT=build JOBS=2``. It first checks that every
+row's test passes unmutated, then prints one line per mutant and a summary,
+and it fails when a mutant survives without a waiver. A timeout or a build
+error is never a kill. At most two rows may be waived, and only once the
+mutant has been proved equivalent with ``make equiv``, which the run repeats.
+With ``JOBS=2`` on an 8-core machine shared with other jobs the run took 4.0
+minutes.
+
+Four tests were added for mutants that the suite missed: ``dt_reach`` (the
+best-effort class must fill up to the bound of the class rule),
+``coh_stray_return`` (a credit returned that the home node does not hold must
+not be granted again), ``wr_watermark`` (no write goes in read mode while reads
+are pending, and write mode starts at WRITE_HIGH and holds until WRITE_LOW)
+and ``coh_absent`` (the min build drives every coherent output to zero).
+
+====  ==================  =======  ================  ============================  ========
+Id    Unit                Class    Operator          Test                          Result
+====  ==================  =======  ================  ============================  ========
+M01   lmf_axi_wr          control  inc_to_dec        quiesce_wdata 1 default       killed
+M05   lmf_sched_qualify   control  lt_to_le          wr_random 1 default           survived
+M06   lmf_coh_credit      control  fill_zero_to_one  coh_stray_return 1 default    killed
+M07   lmf_rob_bank        control  fill_zero_to_one  rd_random 3 min               survived
+M08   lmf_hazard          control  fill_zero_to_one  wr_idle_latency 1 default     killed
+M09   lmf_axi_rd          control  drop_not          rd_narrow_wrap 1 default      killed
+M10   lmf_hazard          control  bitand_to_or      wr_same_line 1 default        killed
+M11   lmf_rob_fwd         control  fill_zero_to_one  rd_random 1 default           killed
+M12   lmf_hazard          control  zero_to_one       wr_random 1 default           survived
+M13   lmf_axi_wr          control  zero_to_one       wr_random 1 default           killed
+M14   lmf_sched_mode      control  and_to_or         wr_watermark 1 default        killed
+M15   lmf_rob_arb         control  one_to_zero       rd_smoke 1 default            killed
+M16   lmf_wbuf            data     one_to_zero       wr_idle_latency 1 default     killed
+M17   lmf_rob_arb         data     fill_zero_to_one  rd_smoke 1 default            killed
+M18   lmf_sched_mode      data     ge_to_gt          wr_watermark 1 default        killed
+M19   lmf_ram_1r1w        data     bitor_to_and      rd_random 1 default           waived
+M20   lmf_addr_map        data     fill_zero_to_one  rd_random 1 default           killed
+M21   lmf_csr             data     fill_zero_to_one  csr_errors 1 default          killed
+M22   lmf_rob_ring        data     fill_zero_to_one  rd_random 1 default           waived
+M23   lmf_axi_split       data     drop_not          idle_latency 1 default        killed
+M25   lmf_rob_arb         data     one_to_zero       rd_smoke 1 default            killed
+M27   lmf_axi_split       data     bitand_to_or      rd_random 1 default           killed
+M28   lmf_coh_rsp         data     add_to_sub        coh_errors 1 default          killed
+M30   lmf_csr             data     bitand_to_or      csr_regs 1 default            killed
+M31   lmf_addr_map        data     add_to_sub        rd_random 1 default           killed
+M32   lmf_csr             data     fill_zero_to_one  csr_regs 1 default            survived
+M33   lmf_top             data     fill_zero_to_one  coh_absent 2 min              killed
+M34   lmf_sched_mode      control  eq_to_ne          wr_watermark 1 default        killed
+M35   lmf_csr             control  and_to_or         csr_regs 1 default            killed
+M36   lmf_csr_err         control  lt_to_le          csr_errors 1 default          survived
+====  ==================  =======  ================  ============================  ========
+
+23 mutants are killed and two are waived. Both waived mutants were proved
+equivalent on their unit:
+
+- M19 changes the flop branch of ``lmf_ram_1r1w``, which is built only for a
+  size that does not map to the 64 x 64 macros. Both instances (the ROB copies
+  and the write-buffer array, 64 x 512) map to macros.
+- M22 changes the initial value of ``lowest_upper`` in ``first_from`` of
+  ``lmf_rob_ring``. That value is returned only when a bit of ``upper`` is
+  set, and the loop then overwrites it.
+
+The five survivors are equivalent as well, but the limit of two waivers leaves
+them failing, so ``make mutants`` fails until that limit or the table changes.
+
+- M05 and M36 extend a loop one entry past the end of a vector. The extra
+  iteration reads or writes out of range and has no effect. Both proved
+  equivalent on their unit (``lmf_sched_qualify`` and ``lmf_csr_err``).
+- M07 sets the forward-buffer line of the min build's ROB bank to 63 instead
+  of 0. That line is used as the RAM write address only while the write enable
+  is low. The check reports a difference at the macro's address pins, which it
+  compares as a black box.
+- M12 leaves ``order_tail`` set when an entry is picked. Every use of it is
+  qualified by the entry's valid bit, and a new allocation overwrites it. The
+  equivalence check of ``lmf_hazard`` gave no answer, also with a budget of
+  2,400 s.
+- M32 resets the APB write-data register to ones. The register is loaded in
+  the setup phase of every transfer before any use. Proved equivalent on
+  ``lmf_csr``.

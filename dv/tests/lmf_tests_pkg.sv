@@ -30,6 +30,7 @@ package lmf_tests_pkg;
   `include "wr_reset.svh"
   `include "wr_forward_burst.svh"
   `include "wr_starve_pinned.svh"
+  `include "wr_watermark.svh"
   `include "wr_strobe_lanes.svh"
   `include "bank_cap_copy.svh"
   `include "rob_reserve_one.svh"
@@ -51,11 +52,14 @@ package lmf_tests_pkg;
   `include "coh_quiesce.svh"
   `include "coh_errors.svh"
   `include "coh_reset.svh"
+  `include "coh_stray_return.svh"
   `include "coh_ack_gaps.svh"
   `include "coh_credit_exact.svh"
   `include "coh_err_quiesce.svh"
+  `include "coh_absent.svh"
   `include "bw_share.svh"
   `include "dt_sweep.svh"
+  `include "dt_reach.svh"
   `include "row_hits.svh"
   `include "pick_race_base.svh"
   `include "select_candidate_base.svh"
@@ -190,6 +194,10 @@ package lmf_tests_pkg;
         wr_starve_pinned_test test = new();
         return test;
       end
+      "wr_watermark": begin
+        wr_watermark_test test = new();
+        return test;
+      end
       "wr_strobe_lanes": begin
         wr_strobe_lanes_test test = new();
         return test;
@@ -270,6 +278,14 @@ package lmf_tests_pkg;
         coh_reset_test test = new();
         return test;
       end
+      "coh_stray_return": begin
+        coh_stray_return_test test = new();
+        return test;
+      end
+      "coh_absent": begin
+        coh_absent_test test = new();
+        return test;
+      end
       "coh_ack_gaps": begin
         coh_ack_gaps_test test = new();
         return test;
@@ -288,6 +304,10 @@ package lmf_tests_pkg;
       end
       "dt_sweep": begin
         dt_sweep_test test = new();
+        return test;
+      end
+      "dt_reach": begin
+        dt_reach_test test = new();
         return test;
       end
       "row_hits": begin
