@@ -96,16 +96,19 @@ mutant_one() {
     passed) result=survived ;;
   esac
 
-  # Repeat the equivalence check of a waived survivor on its unit
-  if [ "$result" = survived ] && [ -n "$waiver" ]; then
+  # Accept a waived survivor, and repeat the equivalence check of one that
+  # the table calls equivalent
+  if [ "$result" = survived ] && [ "${waiver%%.*}" = Waived ]; then
+    result=waived
+  elif [ "$result" = survived ] && [ "${waiver%%.*}" = Equivalent ]; then
     local unit reset=rst_n
     unit=$(basename "$file" .sv)
     grep -q "rst_n" "$copy/$file" || reset=
     if (cd "$copy" && make --no-print-directory equiv UNIT="$unit" EQUIV_RESET="$reset" \
         GOLDEN="$root" OUT="$copy/build") >"$copy/equiv.log" 2>&1; then
-      result=waived
+      result=equivalent
     else
-      echo "mutant $id: waived, but $unit did not prove equivalent, see $copy/equiv.log"
+      echo "mutant $id: listed as equivalent, but $unit did not prove equivalent, see $copy/equiv.log"
     fi
   fi
   echo "$id $result $seconds" >"$out/$id.result"
@@ -158,7 +161,7 @@ summary=$(mktemp)
 while IFS=$'\t' read -r id _ _ _ _ test waiver; do
   result=unrun
   [ -f "$out/$id.result" ] && read -r _ result _ <"$out/$id.result"
-  [ -n "$waiver" ] && waivers=$((waivers + 1))
+  [ "${waiver%%.*}" = Waived ] && waivers=$((waivers + 1))
   count[$result]=$((${count[$result]:-0} + 1))
   case "$result" in
     survived | timeout | unparsed | unrun)
@@ -174,7 +177,8 @@ awk -F'\t' -v OFS='\t' 'NR == FNR { result[$1] = $2; next }
 rm -f "$summary"
 
 live=$(( $(printf '%s\n' "$rows" | grep -c .) - ${count[gone]:-0} - ${count[no-build]:-0} ))
-echo "mutants: killed ${count[killed]:-0}, survived ${count[survived]:-0}, waived ${count[waived]:-0}," \
+echo "mutants: killed ${count[killed]:-0}, equivalent ${count[equivalent]:-0}," \
+  "survived ${count[survived]:-0}, waived ${count[waived]:-0}," \
   "timeout ${count[timeout]:-0}, line gone ${count[gone]:-0}, does not build ${count[no-build]:-0}," \
   "unparsed ${count[unparsed]:-0}, not run ${count[unrun]:-0}"
 if [ "$live" -lt "$target_rows" ]; then
