@@ -17,9 +17,16 @@ if [ "$total" -eq 0 ]; then
 fi
 echo "suite: $total runs, $jobs at a time"
 
-# Run each line; a missing PASSED line or a failing exit status is a failure
-printf '%s\n' "$selected" | xargs -P "$jobs" -L 1 sh -c \
-  "$run_one TEST=\$0 SEED=\$1 BUILD=\$2 >/dev/null 2>&1; echo \"done: \$0 seed \$1 build \$2\""
+# Run the first line of each build alone, so that parallel runs never compile
+# into one empty build cache at once; then run the rest in parallel. A missing
+# PASSED line or a failing exit status is a failure.
+first=$(printf '%s\n' "$selected" | awk '!seen[$3]++')
+rest=$(printf '%s\n' "$selected" | awk 'seen[$3]++')
+for lines in "$first" "$rest"; do
+  [ -n "$lines" ] || continue
+  printf '%s\n' "$lines" | xargs -P "$jobs" -L 1 sh -c \
+    "$run_one TEST=\$0 SEED=\$1 BUILD=\$2 >/dev/null 2>&1; echo \"done: \$0 seed \$1 build \$2\""
+done
 
 passed=0
 failed=0
