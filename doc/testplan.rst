@@ -393,9 +393,9 @@ cycle and its admission three cycles later.
      - ``bank_queue_max`` of 2, bank busy 60 cycles per command. Port 0
        reads three lines of one bank and port 1 sends three reads (or three
        full writes) to that bank 0 to 6 cycles later
-     - The AXI entries of each bank, counted from the admit events through
-       the pick events, never exceed 2, and the bank reaches 2. Reads return
-       the reset contents and writes read back
+     - The AXI reads and the AXI writes of each bank, each counted from the
+       admit events through the pick events, never exceed 2, and the bank
+       reaches 2. Reads return the reset contents and writes read back
    * - coh_merge_edge
      - A read of another row busies the bank for 40 cycles. A partial AXI
        write to the line, its beat 0 to 20 cycles late, then a coherent
