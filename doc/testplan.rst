@@ -852,27 +852,32 @@ A suite line that fails under Verilator and passes in the simulator is listed
 in ``dv/coverage/known.txt`` with its reason. It is still run and its failure
 is printed, but it does not fail the target.
 
+The dispatch-rate runs below are listed there. Under Verilator each seed
+draws another random case, and these cases miss the 0.97 target on one
+subchannel, as the suite's known seeds 5, 6 and 8 do in the simulator. The
+target miss is each run's only error.
+
 =========================  ===================================================
-Suite line                 Reason
+Suite line                 Picks per cycle on the short subchannel
 =========================  ===================================================
-dispatch_rate, seed 1,     Subchannel 0 reaches 0.965 picks per cycle, below
-default build              the 0.97 target, like the suite's known seed 15
-dispatch_rate, seed 2,     Subchannel 0 reaches 0.965 picks per cycle, below
-min build                  the 0.97 target
+dispatch_rate, default     0.969 (seeds 1, 4 and 7), 0.970 before rounding
+build                      (seed 3), 0.957 (seed 9), 0.963 (seed 15)
+dispatch_rate, min build   0.969 (seeds 1, 4 and 7), 0.957 (seed 9), 0.962
+                           (seed 15)
 =========================  ===================================================
 
 Results
 ~~~~~~~
 
-``make coverage OUT=build JOBS=4`` on the suite of this page gave the
-figures below. Every suite line passed under Verilator except the two listed
+``make coverage`` in the CI run of this repository (``.ci/run``) gave the
+figures below. Every suite line passed under Verilator except those listed
 above and the suite's known issue ``coh_starve`` seed 11.
 
 =======  ====================  ===================  ============
 Build    Lines                 Branches             Cover points
 =======  ====================  ===================  ============
-default  1121 of 1123 (99.8%)  523 of 530 (98.7%)   61 of 61
-min      937 of 940 (99.7%)    433 of 452 (95.8%)   55 of 61
+default  1217 of 1219 (99.8%)  568 of 576 (98.6%)   61 of 61
+min      1018 of 1021 (99.7%)  462 of 482 (95.9%)   55 of 61
 =======  ====================  ===================  ============
 
 The six points that the min build misses are the coherent bins and the
@@ -881,17 +886,13 @@ either build are the countdown and expiry of the QoS latency timers (no test
 runs traffic with a nonzero ``QOS_LATENCY``), the refusal of a zero RT or BE
 reserve, and the capture of an APB access at an unaligned offset.
 
-The run took 15 minutes on 8 cores that other jobs kept at a load average of
-about 55, and used 13 minutes of processor time: 800 seconds of wall time for
-the two builds and 2 minutes for the 86 runs. Compiling the C++ of the
-coverage builds is most of the cost, about 6 processor-minutes per build, while
-the runs take about 3 processor-minutes in all. On an idle machine with
-``JOBS=4`` the target takes about 5 minutes. On a 2-core machine it takes
-about as many minutes as it uses processor time, which is close to 10. To stay
-well under that, keep ``OUT`` between runs: Verilator skips a build whose
-sources have not changed, and the target then only relinks and runs the
-suite, which took under 2 minutes here.
-=======
+Compiling the C++ of the coverage builds is most of the cost, about 6
+processor-minutes per build, while the runs take about 3 processor-minutes in
+all. On an idle 8-core machine the target took under 3 minutes (97 seconds
+for both builds). On a 2-core machine it takes about as many minutes as it
+uses processor time, which is close to 10. To stay well under that, keep
+``OUT`` between runs: Verilator skips a build whose sources have not changed,
+and the target then only relinks and runs the suite.
 
 Mutants
 -------
