@@ -238,6 +238,16 @@ Credits
   first rises, and one forward credit per forward-buffer line. Both are taken at
   select. A back-end credit pulse or a forward-credit return adds one.
 
+Coherent credits
+  A coherent write's credit returns at the later of its entry's free (its
+  registered pick, or its admission when it merges) and its WriteAck. The
+  first of the two is recorded on the resource that is still held: a pick
+  that comes first sets a bit of the write's tag, which stays in use until the
+  WriteAck, and a WriteAck that comes first sets a bit of the write's entry,
+  which stays allocated until the pick. A table from entry to tag, written when
+  a coherent write is allocated, names the tag of a pick. Credits that fall due
+  in one cycle are added to the held count and granted one per cycle.
+
 ROB
   A port pushes one ring slot per line request in the split cycle and is told
   the slot index in advance (``ring_next_slot``). Admission of an AXI read binds
