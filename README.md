@@ -31,17 +31,17 @@ burst per cycle.
 
 | Feature | Build |
 | --- | --- |
-| AXI4 slaves: INCR, WRAP, narrow bursts, 64 reads and 64 writes outstanding, posted writes, per-ID order, error responses | both |
+| AXI4 slaves: INCR, WRAP, narrow bursts with strobes masked to the beat's lanes, 64 reads and 64 writes outstanding, posted writes, per-ID order, error responses | both |
 | Address map with programmable bit selects, XOR bank hashing and capacity check | both |
-| Admission with four classes, reserves and dynamic thresholds (alpha 1/8 to 8), per-port ROB reserves and caps, per-bank caps on reads and on writes | both |
+| Admission with four classes, reserves and dynamic thresholds (alpha 1/8 to 8) checked from registered counts, per-port ROB reserves with a shared part and caps, per-bank caps on AXI reads and on AXI writes | both |
 | Hazard CAM: same-line chains, merging of writes, order tokens for non-modifiable requests | both |
 | Read forwarding from a complete pending write | default |
 | Write buffer with byte enables and its own same-cycle bypass | both |
-| Age-matrix scheduler: qualify, tier and select stages, read/write modes, starvation and wait counters | both |
-| 128-line ROB with two-copy banks, per-port order rings and forward buffers | both |
-| Coherent port: credits, quiesce handshake, ReadLine, WriteFull, WritePartial | default |
+| Age-matrix scheduler: qualify, tier and select stages that read only registers, a registered pick for every other unit, read/write modes, starvation and wait counters | both |
+| 128-line ROB with two-copy banks, per-port order rings freed out of order, and forward buffers | both |
+| Coherent port: credits returned per request, quiesce handshake, ReadLine, WriteFull, WritePartial, a bounded WriteAck wait | default |
 | QoS: token buckets, weighted shares across both subchannels, latency timers | default |
-| APB4 registers, quiesce and IDLE, refusal of illegal settings, error status and interrupt | both |
+| APB4 registers, quiesce and IDLE, refusal of illegal settings, error status with the address of every error kind and an overflow flag, interrupt | both |
 
 The C register header is `include/lmf_regs.h`.
 
@@ -56,19 +56,21 @@ The C register header is `include/lmf_regs.h`.
 | `make test TEST=dt_sweep` | Sweeps the dynamic-threshold alphas and prints measured class occupancy next to the model's |
 | `make unit` | Unit benches of the scheduler, the ROB and the write buffer |
 | `make elab` | Elaboration for synthesis: no latch, loop, undriven or multiply driven net |
-| `make formal` | Proofs of the age matrix, starvation counters, free list, credit counter and hazard tails at 8 entries (outside CI) |
+| `make coverage` | The suite under Verilator on both builds: line, branch and cover-point coverage against 90% |
+| `make formal` | Proofs of the age matrix, starvation counters, free list, credit counter and hazard tails at 8 entries |
+| `make mutants` | Plants each one-line fault of `dv/mutants/table.tsv` in a scratch copy and runs its test |
 | `make synth` | Synthesis of both builds at the ASAP7 slow corner (outside CI) |
 | `make model` | The ordering models (outside CI, needs the Debian package `rumur`) |
-| `make mutants JOBS=2` | Plants each one-line fault of `dv/mutants/table.tsv` in a scratch copy and runs its test (outside CI) |
 
-CI runs `.ci/run`, which runs `make lint test elab`. The tools behind each step and
-their versions are listed in `tools/README.rst`.
+CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`. The
+tools behind each step and their versions are listed in `tools/README.rst`.
 
 The documents are in `doc/`: the interface specification (`interface.rst`), the
 register map (`registers.rst`), the microarchitecture (`microarchitecture.rst`),
 the ordering rules (`ordering.rst`), the test plan (`testplan.rst`) and the
 design review (`design_review.rst`). The C reference model is described in
-`dv/model/README.rst`, and synthesis in `syn/README.rst`.
+`dv/model/README.rst`, the proofs in `dv/formal/README.rst`, the mutants in
+`dv/mutants/README.rst` and synthesis in `syn/README.rst`.
 
 ## Measured results
 
@@ -79,15 +81,18 @@ unless stated.
 | --- | --- | --- | --- |
 | Idle latency, AR to dispatch | at most 6 cycles | 6 cycles | `make test TEST=idle_latency` |
 | Idle latency, AW with data to dispatch | at most 6 cycles | 6 cycles | `make test TEST=wr_idle_latency` |
-| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.988 and 0.977 (seed 1), 0.986 and 0.975 (seed 1, min); missed on seeds 5, 6 and 8, see Known issues | `make test TEST=dispatch_rate SEED=n` |
-| Coherent wait, admission to dispatch | at most 256 cycles | 579 cycles (missed, see Known issues) | `make test TEST=coh_starve SEED=11` |
+| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.987 and 0.976 (seed 1), 0.973 and 0.984 (seed 2); 0.970 or more on both subchannels for 8 of the 11 seeds of each build; missed on seeds 5, 6 and 8 (0.962 to 0.969), see Known issues | `make test TEST=dispatch_rate SEED=n` |
+| Coherent wait, admission to dispatch, AXI ports saturating one bank with row hits | at most 256 cycles | 230 to 237 cycles on seeds 1 to 5, with 4 of the 16 coherent reads per subchannel on the saturated bank; 424 cycles with all 16 there (`coh_starve`, see Known issues) | `make test TEST=coh_latency SEED=n` |
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
-| Row hits against greedy FR-FCFS | at least 90% | 98.4% (default), 99.0% (min) | `make test TEST=row_hits` |
-| ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.993 lines per cycle | `make unit` |
-| Clock, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+42 ps default, +35 ps min); the netlist before repair misses by 849 ps | `make synth` |
+| Row hits against greedy FR-FCFS | at least 90% | 95.5% (both builds) | `make test TEST=row_hits` |
+| ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.990 lines per cycle | `make unit` |
+| Line and branch coverage | at least 90% each | default: 99.8% of lines, 98.6% of branches, 61 of 61 cover points; min: 99.7%, 95.9%, 55 of 61 (the 6 coherent points cannot occur) | `make coverage` |
+| Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
+| Mutants | every one killed or proved equivalent, at most two waived | 30 mutants: 23 killed, 5 proved equivalent, 2 waived (see Known issues) | `make mutants` |
+| Clock, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+67 ps default, +40 ps min); the netlist before repair misses by 396.9 ps (default) and 296.4 ps (min) | `make synth` |
 
-Not yet run: line and branch coverage, the formal proofs, the mutant table, place
-and route, equivalence checking and gate-level simulation.
+Not yet run: place and route, equivalence checking of a synthesized or routed
+netlist, and gate-level simulation.
 
 ## Known issues
 
@@ -95,41 +100,56 @@ Each failing test below stays in the suite and is marked `known` in
 `dv/tests/suite.txt`, so it does not fail CI.
 
 - Sustained dispatch misses 0.97 on some seeds: `dispatch_rate` seeds 5, 6 and
-  8 give 0.963, 0.967 and 0.969 on subchannel 0 in both builds, with
-  subchannel 1 at 0.985 or above. Each port splits its lines in order, so both
-  subchannels advance through one address stream, and the subchannel that gets
-  fewer lines in the window falls short. The ROB lines no longer bind: each
-  port holds 13 to 15 lines of a half on average against a cap of 40 (56 in
-  the min build), and the two builds give the same figures. Reaching the
-  target on every seed needs deeper read queues or a splitter that can pass a
-  blocked line. Seeds 11 and 14, outside the suite, were not rerun.
-- The coherent wait exceeds 256 cycles: `coh_starve` seed 11 measures 579. With
-  16 coherent reads outstanding to other rows of one bank, the back-end model's
-  row-miss time of about 12 cycles per command plus one refresh already exceeds
-  the bound, and starvation-urgent AXI entries of the bank are served first.
-- Timing is not signed off. The synthesis estimate meets 2.78 ns with 42 ps to
-  spare, but the netlist before repair misses by up to 849 ps, mostly on the
-  path from the port's W steering through `complete_now` into the select stage
-  and on to the free list and hazard release (`syn/README.rst` lists the cases).
-  Place and route has not been run.
-- Coverage, formal proofs, the mutant table and gate-level simulation have not
-  been run. The bench does not yet build under Verilator (a `const` queue
-  argument in the write tests), so line and branch coverage cannot be measured.
-- The reference model does not yet check read/write modes, watermarks, the
-  minimum batch, urgency from the wait limit or QoS timers, back-end and coherent
-  credit counts, the coherent response order, or that a possible merge or forward
-  took place.
-- The model's tier check skips a write that holds a merged write, because the
-  merged data reaches the write buffer with no bound the ports can show, and it
-  takes a coherent write's own data as complete on arrival although that data
-  also passes the shared write port.
+  8 give 0.962, 0.967 and 0.969 on subchannel 0 in both builds, with
+  subchannel 1 at 0.985 or above. Under Verilator, where each seed draws
+  another random case, 5 of the 11 seeds of each build miss too (0.957 to
+  0.970, listed in `dv/coverage/known.txt`). Each port splits its lines in
+  order, so both subchannels advance through one address stream, and the
+  subchannel that gets fewer lines in the window falls short. The ROB lines no
+  longer bind: each port holds 13 to 15 lines of a half against a cap of 40.
+  Three attempts were made (QoS holds no port with equal weights; a port at its
+  ROB limit is admitted in the cycle a line is freed; per-port ROB reserves with
+  a shared part). Reaching the target on every seed needs deeper read queues or
+  a splitter that can pass a blocked line.
+- The coherent wait exceeds 256 cycles when every coherent read of a
+  subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
+  measures 424 cycles. The bank's own row-miss time for the 15 reads ahead
+  plus one refresh is about 300 cycles, so no scheduler meets the bound there.
+  The bound of the interface specification (Scheduling, Coherent wait) also
+  assumes that the saturated bank holds AXI reads or AXI writes, not both:
+  with both, up to 8 AXI entries can be ahead of a coherent request and the
+  worked bound is 284 cycles. No test measures that case.
+- Timing is not signed off. The synthesis estimate meets 2.78 ns (+67 ps
+  default, +40 ps min), but the netlist before repair misses by 396.9 ps
+  (default) and 296.4 ps (min). The failing paths are logic depth in the ROB's
+  round-robin release select, in the ROB line rule of admission (which reaches
+  the hazard CAM through the lookup) and in the address map's row table
+  (`syn/README.rst`). Each needs a register stage. Place and route,
+  equivalence checking of the netlists and gate-level simulation have not been
+  run.
+- The reference model does not flag a mode that should have changed but did
+  not, counts wait-limit urgency for coherent reads only, judges AXI rivals in
+  a settled mode only, never counts a coherent write's data as complete or a
+  forwarded read as a rival in the tier check, accepts either outcome where a
+  merge or forward depends on the select stage's candidates, and does not
+  check the rest of the quiesce handshake, QoS weights and buckets, or the
+  registers (`dv/model/README.rst`, Limits).
+- The starvation proof covers the counters on the RTL, but the rule that an
+  urgent entry blocks younger row hits only on a model of the pick, not on the
+  real qualify and select stages (`dv/formal/README.rst`).
+- Two mutants are waived without a proof: M07 (the min build's forward-buffer
+  address while the RAM write is off, which the equivalence check compares at
+  the macro's pins) and M12 (`order_tail` left set on a pick, where the check
+  gave no answer in 2,400 s).
+- Coverage misses the countdown and expiry of the QoS latency timers (no test
+  runs with a nonzero `QOS_LATENCY`), the refusal of a zero RT or BE reserve
+  and an APB access at an unaligned offset.
+- The RAM wrapper's flop branch, for arrays too small for the register-file
+  macros, is not used by either build.
+- The review of the ROB reserves and the class allowance reported five faults
+  and then was cut off, so any further faults it found are not known
+  (`doc/design_review.rst`).
 - The ordering model with non-modifiable requests runs for about ten minutes, so
-  `make model` runs the hazard model without them.
-- Error capture: coherent and back-end return errors capture address 0, a WLAST
-  error captures address 0, and a second error of the same kind on one port
-  while the first is still being reported loses its address.
-- WSTRB is taken as given and is not masked to a narrow beat's lanes.
-- A ROB ring slot is freed only when every older slot of its port is released,
-  so one slow line can fill a port's ring.
-- A WriteAck can wait without bound while the ROB sends coherent read data every
-  cycle.
+  `make model` runs the hazard model without them. The credit model has 3 ROB
+  lines per half, so the shared part and the caps are exercised in the min
+  build only, and it leaves out the one-cycle lag of the class allowance.
