@@ -112,9 +112,15 @@ module lmf_tb;
     assign be_idle[subch] = be.idle;
   end
 
-  lmf_top #(
-      .Cfg(Cfg)
-  ) dut (
+  // A netlist has no parameters and each build is its own top
+`ifndef LMF_GATE_LEVEL
+  `define LMF_DUT lmf_top #(.Cfg(Cfg))
+`elsif LMF_BUILD_MIN
+  `define LMF_DUT lmf_top_min
+`else
+  `define LMF_DUT lmf_top
+`endif
+  `LMF_DUT dut (
       .clk              (clk),
       .rst_n            (sys.rst_n),
       .axi_aw           (axi_aw),
