@@ -16,8 +16,9 @@ TOPS := lmf_top lmf_top_min
 include tools/flow.mk
 include tools/synth.mk
 include tools/equiv.mk
+include tools/gate.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth mutants equiv clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth gate $(addprefix gate-,$(TOPS)) mutants equiv clean
 
 all: lint test elab
 
@@ -77,6 +78,19 @@ synth:
 	@for top in $(TOPS); do \
 	  echo "synth: $$top"; \
 	  $(call synth_top,$$top,$(OUT)/synth/$$top) || exit 1; \
+	done
+
+# Simulate each synthesized netlist from an unknown start, outside CI
+gate: $(addprefix gate-,$(TOPS))
+
+$(addprefix gate-,$(TOPS)): gate-%:
+	@mkdir -p $(OUT)/gate
+	@$(call gate_inputs,$*)
+	@echo "gate: $* reset from X"
+	@$(call gate_reset,$*,$(OUT)/gate/$*.reset_x.log)
+	@for test in $(GATE_TESTS); do \
+	  echo "gate: $* test $$test seed $(SEED)"; \
+	  $(call gate_test,$*,$$test,$(SEED),$(OUT)/gate/$*.$$test.$(SEED).log) || exit 1; \
 	done
 
 # Planted one-line faults against their tests
