@@ -756,6 +756,7 @@ proof. The same properties are concurrent assertions in the simulation suite
 at the shipped size. The harnesses, their assumptions and the starvation bound
 are described in Formal proofs, the guide beside the harnesses in ``dv/formal``.
 
+======================  ==========================================  ======================
 Unit (size)             Property                                    Result
 ======================  ==========================================  ======================
 Age matrix (8)          Strict total order over the valid           Proved, k-induction
