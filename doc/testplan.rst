@@ -773,6 +773,81 @@ Hazard CAM (8)          One tail per line, a tail for every line    Proved, k-in
                         with a valid entry, under the registered
                         pick
 ======================  ==========================================  ======================
+
+Gate level
+----------
+
+The synthesized netlist of each shipped build is run in the simulator with
+the ASAP7 standard-cell models and the register-file model
+``rtl/sim/fakeregfile_64x64.sv``. The cells run without timing, so every
+register of the netlist starts unknown, as in silicon before reset. You first
+synthesize and then run both builds, outside CI, with
+
+``make synth OUT=build``
+
+``make gate OUT=build``
+
+The target reads ``OUT/synth/<top>/<top>.v`` and stops with a message when a
+netlist is missing. It never synthesizes on its own, and it warns when an RTL
+file is newer than the netlist. ``make gate-lmf_top`` runs one build, and
+``GATE_TESTS`` and ``SEED`` choose the suite tests (``rd_smoke`` and
+``wr_random``, seed 1, by default). The file lists are in ``dv/gate``. Each
+build passes two checks.
+
+Reset from an unknown state. The bench ``lmf_reset_x_tb`` connects only to
+the ports. It holds ``rst_n`` low from time 0 for 16 cycles with every input
+idle (every valid low, payloads zero, ``be_idle`` high), releases it between
+clock edges, and after 64 cycles reads STATUS over APB. At every falling edge
+from the second reset cycle to 16 cycles after the read it requires the
+control outputs below to be 0 or 1. The STATUS read must complete with PSLVERR
+low and with IDLE and MODE known. The read also shows that the block has
+opened, because PREADY stays low until it does.
+
+==========================  ============================================
+Group                       Outputs checked
+==========================  ============================================
+AXI handshakes (each port)  ``axi_awready``, ``axi_wready``,
+                            ``axi_arready``, ``axi_bvalid``,
+                            ``axi_rvalid``
+Coherent port               ``coh_credit_grant``, ``coh_quiesce_req``,
+                            ``coh_rsp_valid``
+Back end                    ``be_cmd_valid``
+APB and interrupt           ``pready``, ``pslverr``, ``irq``, and
+                            STATUS.IDLE and MODE in the read
+Events (each subchannel)    ``admit_evt.valid``, ``pick_evt.valid``
+==========================  ============================================
+
+Data and payload outputs (``axi_b``, ``axi_r``, ``coh_rsp``, ``be_cmd``,
+``prdata`` outside the read and the other event fields) may be unknown while
+their valid is low, because data registers have no reset. The bench prints
+how many such bits it saw.
+
+Suite tests. The top-level bench ``lmf_tb`` is compiled with
+``+define+LMF_GATE_LEVEL``, which instantiates the netlist's top without
+parameters (``lmf_top_min`` for the min build), and runs with the reference
+model as on the RTL. The bench reaches the design only through its ports. The
+bound checkers of ``dv/formal`` do reach inside, so ``dv/gate/gate.f`` leaves
+them out, and the RTL's concurrent assertions are not in the netlist.
+
+The gate-level runs check neither timing nor the routed netlist, and they
+count no coverage. Both checks were seen to fail in scratch runs: the reset
+check with ``irq`` forced to X and with ``rst_n`` never asserted, and
+``rd_smoke`` with one bit of ``be_ret`` data swapped in the netlist.
+
+=========  ==============  ======  ==================================
+Build      Check           Result  Time, compile and run
+=========  ==============  ======  ==================================
+default    Reset from X    passed  4 s (470,228 cells)
+default    rd_smoke 1      passed  8 s (909 cycles)
+default    wr_random 1     passed  30 s (4,307 cycles)
+min        Reset from X    passed  2 s (404,930 cells)
+min        rd_smoke 1      passed  9 s
+min        wr_random 1     passed  29 s
+=========  ==============  ======  ==================================
+
+The times are wall-clock seconds of ``make gate`` on a shared 8-core machine
+under a load of about 26.
+
 Coverage
 --------
 

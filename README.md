@@ -60,6 +60,7 @@ The C register header is `include/lmf_regs.h`.
 | `make formal` | Proofs of the age matrix, starvation counters, free list, credit counter and hazard tails at 8 entries |
 | `make mutants` | Plants each one-line fault of `dv/mutants/table.tsv` in a scratch copy and runs its test |
 | `make synth` | Synthesis of both builds at the ASAP7 slow corner (outside CI) |
+| `make gate` | The synthesized netlists of both builds in the simulator: reset from an unknown state, then `rd_smoke` and `wr_random` (outside CI, after `make synth`) |
 | `make model` | The ordering models (outside CI, needs the Debian package `rumur`) |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`. The
@@ -90,9 +91,10 @@ unless stated.
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 30 mutants: 23 killed, 5 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+67 ps default, +40 ps min); the netlist before repair misses by 396.9 ps (default) and 296.4 ps (min) | `make synth` |
+| Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed | `make gate` |
 
 Not yet run: place and route, equivalence checking of a synthesized or routed
-netlist, and gate-level simulation.
+netlist, and simulation of a routed netlist.
 
 ## Known issues
 
