@@ -25,6 +25,7 @@ gate_reset = (start=$$(date +%s); \
   $(SIMULATOR) sim $(GATE_OPTIONS) $(call gate_define,$(1)) -f dv/gate/reset.f \
     $(call gate_netlist,$(1)) $(GATE_CELLS) --top lmf_reset_x_tb > $(2) 2>&1; \
   status=$$?; echo "simulator exit status $$status" >> $(2); \
+  grep -q '^reset_x: PASSED' $(2) || status=1; \
   grep '^reset_x:' $(2) || tail -20 $(2); \
   echo "gate: $(1) reset from X, $$(( $$(date +%s) - start )) s, exit status $$status"; exit $$status)
 
@@ -33,5 +34,6 @@ gate_test = (start=$$(date +%s); \
   $(SIMULATOR) sim $(GATE_OPTIONS) $(call gate_define,$(1)) -f dv/gate/gate.f \
     $(call gate_netlist,$(1)) $(GATE_CELLS) $(MODEL_C) --top lmf_tb --seed $(3) +TEST=$(2) > $(4) 2>&1; \
   status=$$?; echo "simulator exit status $$status" >> $(4); \
+  grep -qE '^TEST .* PASSED$$' $(4) || status=1; \
   grep -E '^TEST ' $(4) || tail -20 $(4); \
   echo "gate: $(1) $(2), $$(( $$(date +%s) - start )) s, exit status $$status"; exit $$status)
