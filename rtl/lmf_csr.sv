@@ -770,6 +770,11 @@ module lmf_csr
   protected_frozen_without_quiesce :
   assert property (!quiesce_q |=> $stable(protected_fields));
 
+  // The address map takes MapSettleCycles to follow a map write, so no request
+  // may be accepted before then
+  map_settles_under_quiesce :
+  assert property (!$stable(map_regs) |-> quiesce_q [* MapSettleCycles]);
+
   protected_always_legal :
   assert property (map_legal(map_regs) && admit_legal(admit_regs) && sched_legal(sched_regs));
 `endif

@@ -39,6 +39,8 @@ package lmf_pkg;
   localparam int unsigned RowSourceBits = LineAddrWidth - MappedBits;
   localparam int unsigned LineBitIndexWidth = $clog2(LineAddrWidth);
   localparam int unsigned RowBitsWidth = $clog2(RowWidth + 1);
+  // Cycles from a map register write until the address map uses the new map
+  localparam int unsigned MapSettleCycles = 3;
   localparam int unsigned BusyWidth = 8;
   localparam int unsigned BeatCountWidth = 9;
   localparam int unsigned NumClasses = 4;
