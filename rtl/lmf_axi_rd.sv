@@ -60,6 +60,11 @@ module lmf_axi_rd
   localparam int unsigned QueueDepth = int'(Cfg.read_queue_depth);
   localparam int unsigned LineBufferDepth = int'(Cfg.r_buffer_lines);
 
+  typedef struct packed {
+    logic    page_cross;
+    axi_ax_t ax;
+  } queued_burst_t;
+
   logic          [OutstandingWidth-1:0] outstanding;
   logic                                 ar_fire;
   logic                                 r_fire;
@@ -68,6 +73,8 @@ module lmf_axi_rd
   logic                                 burst_full;
   logic                                 burst_empty;
   axi_ax_t                              burst;
+  queued_burst_t                        burst_in;
+  queued_burst_t                        burst_head;
 
   line_addr_t                           run_line;
   logic          [ LineOffsetWidth-1:0] run_offset;
@@ -114,17 +121,22 @@ module lmf_axi_rd
     end
   end
 
-  lmf_fifo #(
+  // Check the page crossing as the burst is queued, off the split path
+  assign burst_in.page_cross = crosses_page(ar.addr, ar.len, ar.size);
+  assign burst_in.ax = ar;
+
+  // Hold the head burst in a register, as it feeds the splitter and the map
+  lmf_fifo_head #(
       .Depth (BurstQueueDepth),
-      .data_t(axi_ax_t)
+      .data_t(queued_burst_t)
   ) u_burst_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (ar_fire),
-      .push_data(ar),
+      .push_data(burst_in),
       .full     (burst_full),
       .pop      (burst_done),
-      .pop_data (burst),
+      .pop_data (burst_head),
       .empty    (burst_empty),
       /* verilator lint_off PINCONNECTEMPTY */
       // Occupancy is not needed here
@@ -132,22 +144,25 @@ module lmf_axi_rd
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  assign burst = burst_head.ax;
+
   // Split and map the head burst
   lmf_axi_split #(
       .axi_ax_t(axi_ax_t)
   ) u_split (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .burst_valid  (!burst_empty),
-      .burst        (burst),
-      .run_line     (run_line),
-      .run_offset   (run_offset),
-      .run_beats    (run_beats),
-      .run_last     (run_last),
-      .run_error    (run_error),
-      .run_partial  (run_partial),
-      .run_wrap_mask(run_wrap_mask),
-      .advance      (advance)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .burst_valid     (!burst_empty),
+      .burst           (burst),
+      .burst_page_cross(burst_head.page_cross),
+      .run_line        (run_line),
+      .run_offset      (run_offset),
+      .run_beats       (run_beats),
+      .run_last        (run_last),
+      .run_error       (run_error),
+      .run_partial     (run_partial),
+      .run_wrap_mask   (run_wrap_mask),
+      .advance         (advance)
   );
 
   lmf_addr_map u_addr_map (

@@ -14,6 +14,7 @@ module lmf_axi_split
     // Burst at the head of the burst queue, held until its last run is taken
     input logic    burst_valid,
     input axi_ax_t burst,
+    input logic    burst_page_cross,
 
     // Current run of beats in one line
     output line_addr_t                       run_line,
@@ -27,44 +28,38 @@ module lmf_axi_split
 );
 
   localparam int unsigned SizeWidth = 3;
-  localparam int unsigned PageOffsetWidth = 12;
-  localparam int unsigned SpanWidth = PageOffsetWidth + 3;
   localparam int unsigned LineBytesWidth = LineOffsetWidth + 1;
   localparam int unsigned WrapLinesWidth = 4;
   localparam logic [SizeWidth-1:0] LineSize = SizeWidth'(LineOffsetWidth);
   localparam logic [LineBytesWidth-1:0] LineBytes = LineBytesWidth'(1 << LineOffsetWidth);
 
-  logic                                       in_burst;
-  line_addr_t                                 line_q;
-  logic       [           BeatCountWidth-1:0] remaining_q;
+  logic                             in_burst;
+  line_addr_t                       line_q;
+  logic       [ BeatCountWidth-1:0] remaining_q;
 
-  logic       [           BeatCountWidth-1:0] burst_beats;
-  logic       [          LineOffsetWidth-1:0] size_mask;
-  logic       [          LineOffsetWidth-1:0] aligned_offset;
-  logic       [SpanWidth-PageOffsetWidth-1:0] page_carry;
-  logic                                       size_error;
-  logic                                       wrap_error;
-  logic                                       incr_error;
-  logic       [                          2:0] wrap_beats_log;
-  logic       [                          3:0] wrap_bytes_log;
-  logic                                       small_wrap;
-  logic       [           WrapLinesWidth-1:0] wrap_line_mask;
+  logic       [ BeatCountWidth-1:0] burst_beats;
+  logic       [LineOffsetWidth-1:0] size_mask;
+  logic       [LineOffsetWidth-1:0] aligned_offset;
+  logic                             size_error;
+  logic                             wrap_error;
+  logic                             incr_error;
+  logic       [                2:0] wrap_beats_log;
+  logic       [                3:0] wrap_bytes_log;
+  logic                             small_wrap;
+  logic       [ WrapLinesWidth-1:0] wrap_line_mask;
 
-  line_addr_t                                 current_line;
-  logic       [          LineOffsetWidth-1:0] current_offset;
-  logic       [           BeatCountWidth-1:0] remaining;
-  logic       [           LineBytesWidth-1:0] beats_to_line_end;
-  line_addr_t                                 next_line;
-  logic       [           LineBytesWidth+7:0] run_bytes;
+  line_addr_t                       current_line;
+  logic       [LineOffsetWidth-1:0] current_offset;
+  logic       [ BeatCountWidth-1:0] remaining;
+  logic       [ LineBytesWidth-1:0] beats_to_line_end;
+  line_addr_t                       next_line;
+  logic       [ LineBytesWidth+7:0] run_bytes;
 
   // Decode the burst
   assign burst_beats = BeatCountWidth'(burst.len) + 1'b1;
   assign size_error = burst.size > LineSize;
   assign size_mask = LineOffsetWidth'((1 << burst.size) - 1);
   assign aligned_offset = burst.addr[LineOffsetWidth-1:0] & ~size_mask;
-  assign page_carry = (SpanWidth-PageOffsetWidth)'((SpanWidth'(
-      {burst.addr[PageOffsetWidth-1:LineOffsetWidth], aligned_offset})
-      + (SpanWidth'(burst.len) << burst.size)) >> PageOffsetWidth);
 
   always_comb begin
     case (burst.len)
@@ -79,7 +74,7 @@ module lmf_axi_split
   assign wrap_bytes_log = 4'(wrap_beats_log) + 4'(burst.size);
   assign wrap_error = burst.burst == BurstWrap
       && (wrap_beats_log == 3'd0 || (burst.addr[LineOffsetWidth-1:0] & size_mask) != '0);
-  assign incr_error = burst.burst == BurstIncr && page_carry != '0;
+  assign incr_error = burst.burst == BurstIncr && burst_page_cross;
   assign small_wrap = burst.burst == BurstWrap && wrap_bytes_log <= 4'(LineOffsetWidth);
   assign wrap_line_mask = (burst.burst == BurstWrap && !small_wrap)
       ? WrapLinesWidth'((1 << (wrap_bytes_log - 4'(LineOffsetWidth))) - 1) : '0;
@@ -106,7 +101,9 @@ module lmf_axi_split
 
   assign run_line = current_line;
   assign run_offset = in_burst ? '0 : burst.addr[LineOffsetWidth-1:0];
-  assign run_last = run_beats == remaining;
+  // Decide the last run from the line-end compare rather than from run_beats,
+  // which keeps the select of run_beats off the path to the burst queue pop
+  assign run_last = run_error || small_wrap || BeatCountWidth'(beats_to_line_end) >= remaining;
 
   // Beat offsets of a wrap inside one line stay within its container
   assign run_wrap_mask = small_wrap ? LineOffsetWidth'((1 << wrap_bytes_log) - 1) : '1;
@@ -154,6 +151,10 @@ module lmf_axi_split
       burst_valid && !run_error && !small_wrap |-> (run_bytes + (LineBytesWidth + 8)'(current_offset))
       <= (LineBytesWidth + 8)'(LineBytes))
   else $error("lmf_axi_split: run leaves its line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_valid |-> run_last == (run_beats == remaining))
+  else $error("lmf_axi_split: last run flag differs from the beats left");
 
   assert property (@(posedge clk) disable iff (!rst_n) in_burst |-> burst_valid)
   else $error("lmf_axi_split: burst left the queue before its last run");

@@ -68,6 +68,11 @@ module lmf_axi_wr
   localparam int unsigned SizeWidth = 3;
 
   typedef struct packed {
+    logic    page_cross;
+    axi_ax_t ax;
+  } queued_burst_t;
+
+  typedef struct packed {
     logic      subch;
     line_req_t req;
   } queued_line_t;
@@ -96,81 +101,83 @@ module lmf_axi_wr
     logic       last;
   } beat_t;
 
-  logic         [OutstandingWidth-1:0] outstanding;
-  logic                                aw_fire;
-  logic                                b_fire;
+  logic          [OutstandingWidth-1:0] outstanding;
+  logic                                 aw_fire;
+  logic                                 b_fire;
 
-  logic                                burst_full;
-  logic                                burst_empty;
-  axi_ax_t                             burst;
-  logic                                burst_done;
+  logic                                 burst_full;
+  logic                                 burst_empty;
+  axi_ax_t                              burst;
+  queued_burst_t                        burst_in;
+  queued_burst_t                        burst_head;
+  logic                                 burst_done;
 
-  line_addr_t                          run_line;
-  logic         [ LineOffsetWidth-1:0] run_offset;
-  logic         [  BeatCountWidth-1:0] run_beats;
-  logic                                run_last;
-  logic                                run_error;
-  logic                                run_partial;
-  logic         [ LineOffsetWidth-1:0] run_wrap_mask;
-  logic                                advance;
-  logic                                run_subch;
-  dram_addr_t                          run_dram;
-  logic                                run_beyond;
-  logic                                run_memory;
-  logic                                decode_seen;
+  line_addr_t                           run_line;
+  logic          [ LineOffsetWidth-1:0] run_offset;
+  logic          [  BeatCountWidth-1:0] run_beats;
+  logic                                 run_last;
+  logic                                 run_error;
+  logic                                 run_partial;
+  logic          [ LineOffsetWidth-1:0] run_wrap_mask;
+  logic                                 advance;
+  logic                                 run_subch;
+  dram_addr_t                           run_dram;
+  logic                                 run_beyond;
+  logic                                 run_memory;
+  logic                                 decode_seen;
 
-  queued_line_t                        queued;
-  queued_line_t                        queue_head;
-  logic                                queue_full;
-  logic                                queue_empty;
+  queued_line_t                         queued;
+  queued_line_t                         queue_head;
+  logic                                 queue_full;
+  logic                                 queue_empty;
 
-  line_info_t                          info;
-  line_info_t                          info_head;
-  logic                                list_full;
-  logic                                list_empty;
+  line_info_t                           info;
+  line_info_t                           info_head;
+  logic                                 list_full;
+  logic                                 list_empty;
 
-  logic                                len_full;
-  logic                                len_empty;
-  logic         [        LenWidth-1:0] len_head;
-  logic         [        LenWidth-1:0] w_len;
-  logic         [        LenWidth-1:0] w_count;
-  logic                                w_fire;
-  logic                                w_burst_done;
+  logic                                 len_full;
+  logic                                 len_empty;
+  logic          [        LenWidth-1:0] len_head;
+  logic          [        LenWidth-1:0] w_len;
+  logic          [        LenWidth-1:0] w_count;
+  logic                                 w_fire;
+  logic                                 w_burst_done;
 
-  logic                                beat_full;
-  logic                                beat_empty;
-  beat_t                               beat_in;
-  beat_t                               beat_head;
+  logic                                 beat_full;
+  logic                                 beat_empty;
+  beat_t                                beat_in;
+  beat_t                                beat_head;
 
-  logic         [        NumSubch-1:0] alloc_hit;
-  admitted_t                           alloc_line;
-  admitted_t                           admitted_head;
-  admitted_t                           target;
-  logic                                admitted_empty;
-  logic                                admitted_full;
-  logic         [  ListCountWidth-1:0] admitted_count;
-  logic                                admitted_push;
-  logic                                admitted_pop;
-  logic                                target_valid;
+  logic          [        NumSubch-1:0] alloc_hit;
+  admitted_t                            alloc_line;
+  admitted_t                            admitted_head;
+  admitted_t                            target;
+  logic                                 admitted_empty;
+  logic                                 admitted_full;
+  logic          [  ListCountWidth-1:0] admitted_count;
+  logic                                 admitted_push;
+  logic                                 admitted_pop;
+  logic                                 target_valid;
 
-  logic         [  BeatCountWidth-1:0] steer_beat;
-  logic         [ LineOffsetWidth-1:0] steer_offset_q;
-  logic         [ LineOffsetWidth-1:0] steer_offset;
-  logic         [ LineOffsetWidth-1:0] steer_size_mask;
-  logic         [ LineOffsetWidth-1:0] steer_next_offset;
-  line_mask_t                          steer_lanes;
-  logic                                wlast_reported;
-  logic                                line_end;
-  logic                                burst_end;
-  logic                                offer;
-  logic                                drop_go;
-  logic                                write_valid;
-  logic                                write_go;
-  logic                                beat_go;
+  logic          [  BeatCountWidth-1:0] steer_beat;
+  logic          [ LineOffsetWidth-1:0] steer_offset_q;
+  logic          [ LineOffsetWidth-1:0] steer_offset;
+  logic          [ LineOffsetWidth-1:0] steer_size_mask;
+  logic          [ LineOffsetWidth-1:0] steer_next_offset;
+  line_mask_t                           steer_lanes;
+  logic                                 wlast_reported;
+  logic                                 line_end;
+  logic                                 burst_end;
+  logic                                 offer;
+  logic                                 drop_go;
+  logic                                 write_valid;
+  logic                                 write_go;
+  logic                                 beat_go;
 
-  axi_b_t                              response;
-  logic                                response_full;
-  logic                                response_empty;
+  axi_b_t                               response;
+  logic                                 response_full;
+  logic                                 response_empty;
 
   // Accept AW
   assign awready = open && !quiesce && outstanding < OutstandingWidth'(MaxBursts) && !burst_full
@@ -188,17 +195,22 @@ module lmf_axi_wr
     end
   end
 
-  lmf_fifo #(
+  // Check the page crossing as the burst is queued, off the split path
+  assign burst_in.page_cross = crosses_page(aw.addr, aw.len, aw.size);
+  assign burst_in.ax = aw;
+
+  // Hold the head burst in a register, as it feeds the splitter and the map
+  lmf_fifo_head #(
       .Depth (BurstQueueDepth),
-      .data_t(axi_ax_t)
+      .data_t(queued_burst_t)
   ) u_burst_queue (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (aw_fire),
-      .push_data(aw),
+      .push_data(burst_in),
       .full     (burst_full),
       .pop      (burst_done),
-      .pop_data (burst),
+      .pop_data (burst_head),
       .empty    (burst_empty),
       /* verilator lint_off PINCONNECTEMPTY */
       // Occupancy is not needed here
@@ -206,22 +218,25 @@ module lmf_axi_wr
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  assign burst = burst_head.ax;
+
   // Split and map the head burst
   lmf_axi_split #(
       .axi_ax_t(axi_ax_t)
   ) u_split (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .burst_valid  (!burst_empty),
-      .burst        (burst),
-      .run_line     (run_line),
-      .run_offset   (run_offset),
-      .run_beats    (run_beats),
-      .run_last     (run_last),
-      .run_error    (run_error),
-      .run_partial  (run_partial),
-      .run_wrap_mask(run_wrap_mask),
-      .advance      (advance)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .burst_valid     (!burst_empty),
+      .burst           (burst),
+      .burst_page_cross(burst_head.page_cross),
+      .run_line        (run_line),
+      .run_offset      (run_offset),
+      .run_beats       (run_beats),
+      .run_last        (run_last),
+      .run_error       (run_error),
+      .run_partial     (run_partial),
+      .run_wrap_mask   (run_wrap_mask),
+      .advance         (advance)
   );
 
   lmf_addr_map u_addr_map (

@@ -9,6 +9,7 @@ package lmf_pkg;
   localparam int unsigned AddrWidth = 40;
   localparam int unsigned LineOffsetWidth = 6;
   localparam int unsigned LineAddrWidth = AddrWidth - LineOffsetWidth;
+  localparam int unsigned PageOffsetWidth = 12;
   localparam int unsigned DataWidth = 512;
   localparam int unsigned StrbWidth = DataWidth / 8;
   localparam int unsigned AxiIdWidth = 8;
@@ -454,6 +455,19 @@ package lmf_pkg;
 
   // Bank index of a DRAM address; row and column are not part of it
   /* verilator lint_off UNUSEDSIGNAL */
+  // Tell whether a burst of LEN + 1 beats of 2^SIZE bytes from ADDR ends in a
+  // later 4 KB page than it starts
+  function automatic logic crosses_page(logic [AddrWidth-1:0] addr, logic [7:0] len,
+                                        logic [2:0] size);
+    logic [LineOffsetWidth-1:0] size_mask;
+    logic [PageOffsetWidth+2:0] span;
+    size_mask = LineOffsetWidth'((1 << size) - 1);
+    span = (PageOffsetWidth + 3)'({addr[PageOffsetWidth-1:LineOffsetWidth],
+                                   addr[LineOffsetWidth-1:0] & ~size_mask})
+        + ((PageOffsetWidth + 3)'(len) << size);
+    return span[PageOffsetWidth+2:PageOffsetWidth] != '0;
+  endfunction
+
   function automatic bank_t bank_of(dram_addr_t dram);
     return {dram.rank, dram.bank_group, dram.bank};
   endfunction
