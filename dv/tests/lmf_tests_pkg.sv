@@ -41,6 +41,7 @@ package lmf_tests_pkg;
   `include "csr_reset.svh"
   `include "err_overflow.svh"
   `include "quiesce_remap.svh"
+  `include "quiesce_remap_release.svh"
   `include "quiesce_wdata.svh"
   `include "coh_base.svh"
   `include "coh_smoke.svh"
@@ -236,6 +237,10 @@ package lmf_tests_pkg;
       end
       "quiesce_remap": begin
         quiesce_remap_test test = new();
+        return test;
+      end
+      "quiesce_remap_release": begin
+        quiesce_remap_release_test test = new();
         return test;
       end
       "quiesce_wdata": begin

@@ -35,12 +35,9 @@ class quiesce_remap_test extends wr_test_base;
     csr.write(env, offset, index << (8 * lane), 4'b1 << lane);
   endtask
 
-  // Swap the subchannel bit with a column bit and rotate bank bits onto row
-  // bits, each step legal, then hash every bank bit from random row bits
-  task new_map(lmf_env env, int remap);
-    int subch = int'(csr.field(csr.value[12'h100], 0, 6));
-    int column = int'(csr.field(csr.value[12'h108], 0, 6));
-    int spare[$];
+  // Line indices that no select names, in random order
+  function void spare_indices(ref int spare[$]);
+    spare.delete();
     for (int i = 0; i < LineAddrWidth - 3; i++) begin
       bit used = 0;
       for (int offset = 12'h100; offset <= 12'h10C; offset += 4) begin
@@ -54,6 +51,15 @@ class quiesce_remap_test extends wr_test_base;
       if (!used) spare.push_back(i);
     end
     spare.shuffle();
+  endfunction
+
+  // Swap the subchannel bit with a column bit and rotate bank bits onto row
+  // bits, each step legal, then hash every bank bit from random row bits
+  task new_map(lmf_env env, int remap);
+    int subch = int'(csr.field(csr.value[12'h100], 0, 6));
+    int column = int'(csr.field(csr.value[12'h108], 0, 6));
+    int spare[$];
+    spare_indices(spare);
     write_select(env, 12'h100, 0, spare[0]);
     write_select(env, 12'h108, 0, subch);
     write_select(env, 12'h100, 0, column);
@@ -98,7 +104,7 @@ class quiesce_remap_test extends wr_test_base;
   endtask
 
   // Set QUIESCE, check that no AR or AW is taken, poll IDLE, reprogram, clear
-  task remap(lmf_env env, int index);
+  virtual task remap(lmf_env env, int index);
     longint unsigned ar_before;
     longint unsigned aw_before;
     int waited;
