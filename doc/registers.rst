@@ -239,6 +239,13 @@ that every intermediate state is legal. For example, to swap the subchannel
 bit with column bit 0, first move the subchannel select to an unused index,
 then set column bit 0, then set the subchannel select.
 
+The address map takes three cycles to follow a write to MAP_SEL, MAP_BG_SEL,
+MAP_COL0 or MAP_COL1, counted from the clock edge at which the write takes
+effect. Every APB transfer takes at least three cycles, so the write that
+clears QUIESCE cannot take effect sooner. You can therefore clear QUIESCE in
+the transfer right after the last map write, and no request is mapped with
+the old map.
+
 The following C fragment sets the weights of ports 0, 1 and 2 to 3, 1 and 1.
 
 .. code-block:: c

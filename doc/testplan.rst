@@ -445,50 +445,55 @@ sticky bit and the first-error capture. Each accepted write to a protected
 register also loads the new fields into the model and into the bench's
 address decoder, so traffic after a remap is checked under the new map.
 
-=================  ============================================  ==========================================
-Test               Stimulus                                      Checks
-=================  ============================================  ==========================================
-csr_regs           Every register read after reset; writes to    Reset values of both builds, STATUS and
-                   the read-only and reserved words; CTRL and    OCC of the idle block, reserved bits read
-                   IRQ_ENABLE with every strobe pattern;         zero, strobes honoured, PPROT ignored;
-                   every protected register rewritten with       traffic after the reset values are
-                   random legal values and random strobes        restored
-                   under quiesce, then restored
-csr_refuse         Protected writes with QUIESCE clear, with     PSLVERR, no register changed, REFUSED
-                   QUIESCE set while a write waits for its       sticky, the first refusal captured; each
-                   data, and every illegal value of the          boundary value accepted
-                   legal-value table with its boundary
-csr_errors         FIXED read, WRAP write of three beats,        Status bit, ERR_INFO source and kind,
-                   read and write beyond capacity, early and     ERR_ADDR, capture kept until every bit is
-                   missing WLAST on every port; a back-end       cleared, write one to clear
-                   return with its error flag; unmapped and
-                   refused APB accesses
-err_capture        For each kind in turn, with ERR_STATUS        ERR_STATUS, ERR_INFO source and kind, and
-                   clear: a FIXED read, a read beyond            ERR_ADDR as the register page gives it for
-                   capacity, a write without WLAST, a read       the kind; OVERFLOW low on the first
-                   returned with the error flag, and (default    error, high after the second with the
-                   build) a coherent read beyond capacity and    capture unchanged, and still high after
-                   one without a credit; then a second error     ERR_STATUS is cleared
-                   of the same kind from another port or
-                   subchannel
-quiesce_remap      Random traffic on three ports; twice, set     No AR or AW taken during quiesce, IDLE
-                   QUIESCE, poll IDLE, move the subchannel,      rises, every write accepted; data and
-                   bank and bank-group bits, set hash masks      responses checked under each map
-                   and row width, rewrite the class, limit,
-                   weight and scheduler fields, clear QUIESCE
-quiesce_wdata      Two writes accepted with W held 300 to 500    IDLE low while data is missing, the held
-                   cycles, QUIESCE set, new bursts queued on     beats taken, no AR or AW taken, IDLE high
-                   port 2                                        after B, then a protected write accepted
-csr_reset          Registers programmed, traffic running,        The opening read returns the reset value,
-                   reset for 1 to 10 cycles with an APB read,    a protected write is refused, every
-                   then a protected write, and AR and AW on      register at its reset value, traffic
-                   every port waiting as the block opens         answered
-err_overflow       On every port an early WLAST, a missing       ERR_ADDR of each kind as the register
-                   WLAST and two back-end return errors, each    page gives it, OVERFLOW set by the second
-                   second error while the first is held; two     error and clear after the next capture
-                   coherent requests beyond capacity and a
-                   coherent read with a return error
-=================  ============================================  ==========================================
+=====================  ============================================  ==========================================
+Test                   Stimulus                                      Checks
+=====================  ============================================  ==========================================
+csr_regs               Every register read after reset; writes to    Reset values of both builds, STATUS and
+                       the read-only and reserved words; CTRL and    OCC of the idle block, reserved bits read
+                       IRQ_ENABLE with every strobe pattern;         zero, strobes honoured, PPROT ignored;
+                       every protected register rewritten with       traffic after the reset values are
+                       random legal values and random strobes        restored
+                       under quiesce, then restored
+csr_refuse             Protected writes with QUIESCE clear, with     PSLVERR, no register changed, REFUSED
+                       QUIESCE set while a write waits for its       sticky, the first refusal captured; each
+                       data, and every illegal value of the          boundary value accepted
+                       legal-value table with its boundary
+csr_errors             FIXED read, WRAP write of three beats,        Status bit, ERR_INFO source and kind,
+                       read and write beyond capacity, early and     ERR_ADDR, capture kept until every bit is
+                       missing WLAST on every port; a back-end       cleared, write one to clear
+                       return with its error flag; unmapped and
+                       refused APB accesses
+err_capture            For each kind in turn, with ERR_STATUS        ERR_STATUS, ERR_INFO source and kind, and
+                       clear: a FIXED read, a read beyond            ERR_ADDR as the register page gives it for
+                       capacity, a write without WLAST, a read       the kind; OVERFLOW low on the first
+                       returned with the error flag, and (default    error, high after the second with the
+                       build) a coherent read beyond capacity and    capture unchanged, and still high after
+                       one without a credit; then a second error     ERR_STATUS is cleared
+                       of the same kind from another port or
+                       subchannel
+quiesce_remap          Random traffic on three ports; twice, set     No AR or AW taken during quiesce, IDLE
+                       QUIESCE, poll IDLE, move the subchannel,      rises, every write accepted; data and
+                       bank and bank-group bits, set hash masks      responses checked under each map
+                       and row width, rewrite the class, limit,
+                       weight and scheduler fields, clear QUIESCE
+quiesce_remap_release  As quiesce_remap, with the limits written     An AR or AW taken within 4 cycles of
+                       first and the map selects last, QUIESCE       leaving quiesce, data and responses
+                       cleared in the next APB transfer (3 cycles    checked under the new map
+                       after the last map write), bursts waiting
+                       on every port
+quiesce_wdata          Two writes accepted with W held 300 to 500    IDLE low while data is missing, the held
+                       cycles, QUIESCE set, new bursts queued on     beats taken, no AR or AW taken, IDLE high
+                       port 2                                        after B, then a protected write accepted
+csr_reset              Registers programmed, traffic running,        The opening read returns the reset value,
+                       reset for 1 to 10 cycles with an APB read,    a protected write is refused, every
+                       then a protected write, and AR and AW on      register at its reset value, traffic
+                       every port waiting as the block opens         answered
+err_overflow           On every port an early WLAST, a missing       ERR_ADDR of each kind as the register
+                       WLAST and two back-end return errors, each    page gives it, OVERFLOW set by the second
+                       second error while the first is held; two     error and clear after the next capture
+                       coherent requests beyond capacity and a
+                       coherent read with a return error
+=====================  ============================================  ==========================================
 
 ``csr_errors``, ``err_capture`` and ``err_overflow`` expect the address that
 the register page gives for each error kind, and OVERFLOW for every error that
