@@ -64,6 +64,23 @@ report_checks -path_count 100000 -slack_max [expr {0.1 * $clk_period}] -format e
   > $out_dir/endpoints.txt
 write_netlist $out_dir/$top.v
 
+# Split the worst paths by where they start and end, as a unit alone is judged
+report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] -digits 1 \
+  > $out_dir/register_paths.txt
+report_checks -from [all_inputs] -digits 1 > $out_dir/input_paths.txt
+report_checks -to [all_outputs] -digits 1 > $out_dir/output_paths.txt
+
+# Read the slack of the one path in a report
+proc path_slack {file} {
+  set handle [open $file r]
+  set text [read $handle]
+  close $handle
+  if {![regexp {^Endpoint \S+, slack (-?[0-9.]+)} $text -> slack]} {
+    return none
+  }
+  return $slack
+}
+
 # Name the unit of an endpoint, one level below the subchannel and port wrappers
 proc unit_of {name} {
   set parts [split [lindex [split $name /] 0] .]
@@ -142,3 +159,6 @@ report_checks -to [get_pins -of_objects $macros -filter "direction == input"] -d
 
 puts "synth: $top: [llength $macros] register-file macros"
 puts "synth: $top: worst setup slack [format %.1f [worst_slack -max]] ps, units in units.txt"
+puts "synth: $top: worst register-to-register slack\
+  [path_slack $out_dir/register_paths.txt] ps, from inputs [path_slack $out_dir/input_paths.txt]\
+  ps, to outputs [path_slack $out_dir/output_paths.txt] ps"
