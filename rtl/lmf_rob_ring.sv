@@ -51,9 +51,12 @@ module lmf_rob_ring
 
   localparam credit_t CreditStart = credit_t'(Cfg.r_buffer_lines);
 
-  ring_slot_t                 slot_entry      [RingSlots];
-  rob_tag_t                   slot_line       [RingSlots];
-  slot_t                      successor       [RingSlots];
+  // Outcomes of the present grant, in the order of its value
+  localparam int unsigned NumOutcomes = 2;
+
+  ring_slot_t                 slot_entry            [  RingSlots];
+  rob_tag_t                   slot_line             [  RingSlots];
+  slot_t                      successor             [  RingSlots];
   logic       [RingSlots-1:0] busy;
   logic       [RingSlots-1:0] data_ready;
   logic       [RingSlots-1:0] data_error;
@@ -65,35 +68,83 @@ module lmf_rob_ring
   slot_t                      release_start;
   credit_t                    credits;
 
-  logic       [RingSlots-1:0] fill_match      [ NumSubch];
-  logic       [RingSlots-1:0] releasable;
+  logic       [RingSlots-1:0] fill_match            [   NumSubch];
+  logic       [RingSlots-1:0] free_onehot;
   logic       [RingSlots-1:0] id_match;
-  logic                       release_any;
-  slot_t                      release_slot;
   logic                       match_any;
   slot_t                      match_slot;
   logic                       match_releasing;
+
+  // Release candidate registers
+  logic                       release_valid;
+  slot_t                      release_slot;
+  logic       [RingSlots-1:0] release_onehot;
+  slot_t                      release_successor;
+  logic                       release_has_successor;
   ring_slot_t                 release_entry;
 
-  // Find the first set bit at or after a start index, wrapping around
-  function automatic slot_t first_from(logic [RingSlots-1:0] vector, slot_t start);
-    logic  [RingSlots-1:0] upper;
-    slot_t                 lowest_upper;
-    slot_t                 lowest_any;
+  // Next flags and candidate, indexed by the grant of the present candidate
+  logic       [RingSlots-1:0] ready_filled;
+  logic       [RingSlots-1:0] error_filled;
+  logic       [RingSlots-1:0] ready_next;
+  logic       [RingSlots-1:0] error_next;
+  logic       [RingSlots-1:0] busy_kept             [NumOutcomes];
+  logic       [RingSlots-1:0] pred_kept             [NumOutcomes];
+  logic       [RingSlots-1:0] busy_next             [NumOutcomes];
+  logic       [RingSlots-1:0] pred_next             [NumOutcomes];
+  logic                       pushed_pred           [NumOutcomes];
+  logic       [RingSlots-1:0] waiting_next          [NumOutcomes];
+  slot_t                      start_next            [NumOutcomes];
+  logic       [RingSlots-1:0] first_waiting         [NumOutcomes];
+  ring_slot_t                 found_entry           [NumOutcomes];
+  logic                       found_error           [NumOutcomes];
+  logic                       pushed_first          [NumOutcomes];
+  logic                       valid_next            [NumOutcomes];
+  slot_t                      slot_next             [NumOutcomes];
+  logic       [RingSlots-1:0] onehot_next           [NumOutcomes];
+  ring_slot_t                 entry_next            [NumOutcomes];
+  rob_tag_t                   line_next             [NumOutcomes];
+
+  // Keep the lowest set bit, by a prefix OR of logarithmic depth
+  function automatic logic [RingSlots-1:0] lowest_bit(logic [RingSlots-1:0] vector);
+    logic [RingSlots-1:0] below;
+    below = vector << 1;
+    for (int shift = 1; shift < RingSlots; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return vector & ~below;
+  endfunction
+
+  // Keep the first set bit at or after a start index, wrapping around
+  function automatic logic [RingSlots-1:0] first_from(logic [RingSlots-1:0] vector, slot_t start);
+    logic [RingSlots-1:0] upper;
     for (int slot = 0; slot < RingSlots; slot++) begin
       upper[slot] = vector[slot] && slot_t'(slot) >= start;
     end
-    lowest_upper = '0;
-    lowest_any   = '0;
-    for (int slot = RingSlots - 1; slot >= 0; slot--) begin
-      if (upper[slot]) begin
-        lowest_upper = slot_t'(slot);
-      end
-      if (vector[slot]) begin
-        lowest_any = slot_t'(slot);
+    return (|upper) ? lowest_bit(upper) : lowest_bit(vector);
+  endfunction
+
+  // Encode a one-hot slot vector, zero when empty
+  function automatic slot_t index_of(logic [RingSlots-1:0] onehot);
+    slot_t index;
+    index = '0;
+    for (int slot = 0; slot < RingSlots; slot++) begin
+      index = index | (onehot[slot] ? slot_t'(slot) : '0);
+    end
+    return index;
+  endfunction
+
+  // Mark the slots met going round from a start index before a stop index
+  function automatic logic [RingSlots-1:0] ahead_of(slot_t start, slot_t stop);
+    logic [RingSlots-1:0] window;
+    for (int slot = 0; slot < RingSlots; slot++) begin
+      if (start <= stop) begin
+        window[slot] = slot_t'(slot) >= start && slot_t'(slot) < stop;
+      end else begin
+        window[slot] = slot_t'(slot) >= start || slot_t'(slot) < stop;
       end
     end
-    return (|upper) ? lowest_upper : lowest_any;
+    return window;
   endfunction
 
   // Match written lines against the bound slots. Comparing every slot keeps
@@ -109,32 +160,19 @@ module lmf_rob_ring
   end
 
   // Hand out the lowest free slot
-  always_comb begin
-    next_slot = '0;
-    for (int slot = RingSlots - 1; slot >= 0; slot--) begin
-      if (!busy[slot]) begin
-        next_slot = slot_t'(slot);
-      end
-    end
-  end
+  assign free_onehot = lowest_bit(~busy);
+  assign next_slot = index_of(free_onehot);
 
   assign full = &busy;
   assign empty = busy == '0;
 
-  // Release round robin over the slots whose data and predecessor are done
-  assign releasable = busy & data_ready & pred_done;
-  assign release_any = |releasable;
-  assign release_slot = first_from(releasable, release_start);
-
-  assign release_entry = slot_entry[release_slot];
-  assign release_request = release_any && credits != '0;
+  // Drive the registered candidate
+  assign release_request = release_valid && credits != '0;
   assign release_no_line = release_entry.no_line;
-  assign release_line = slot_line[release_slot];
   assign release_id = release_entry.id;
   assign release_beats = release_entry.beats;
   assign release_last = release_entry.last;
-  assign release_resp    = (!release_entry.no_line && data_error[release_slot]) ?
-      RespSlvErr : release_entry.resp;
+  assign release_resp = release_entry.resp;
 
   // Look up the youngest unreleased slot with the pushed ID
   always_comb begin
@@ -143,28 +181,125 @@ module lmf_rob_ring
     end
   end
 
+  assign match_slot      = index_of(lowest_bit(id_match));
+  assign match_any       = |id_match;
+  assign match_releasing = release_grant && release_slot == match_slot;
+
+  // Look up the successor of the candidate
   always_comb begin
-    match_slot = '0;
-    for (int slot = RingSlots - 1; slot >= 0; slot--) begin
-      if (id_match[slot]) begin
-        match_slot = slot_t'(slot);
+    release_successor     = '0;
+    release_has_successor = 1'b0;
+    for (int slot = 0; slot < RingSlots; slot++) begin
+      if (release_onehot[slot]) begin
+        release_successor     = release_successor | successor[slot];
+        release_has_successor = release_has_successor | has_successor[slot];
       end
     end
   end
 
-  assign match_any       = |id_match;
-  assign match_releasing = release_grant && release_slot == match_slot;
+  // Work out the next flags for either grant outcome
+  // The grant arrives late from the read-port arbiter, so every value it steers is
+  // computed both ways and chosen just before the registers.
+  always_comb begin
+    ready_filled = data_ready;
+    error_filled = data_error;
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        if (fill_match[subch][slot]) begin
+          ready_filled[slot] = 1'b1;
+          error_filled[slot] = fill_error[subch];
+        end
+      end
+    end
 
-  // Release pointer and credits
+    // Free the granted slot, whatever older slots still wait
+    busy_kept[0] = busy;
+    pred_kept[0] = pred_done;
+    busy_kept[1] = busy & ~release_onehot;
+    pred_kept[1] = pred_done;
+    if (release_has_successor) begin
+      pred_kept[1][release_successor] = 1'b1;
+    end
+
+    // A predecessor released at this very edge never learns of its successor,
+    // so the new slot starts with its predecessor done.
+    pushed_pred[0] = !match_any;
+    pushed_pred[1] = !match_any || (id_match & release_onehot) != '0;
+
+    ready_next = ready_filled;
+    error_next = error_filled;
+    busy_next = busy_kept;
+    pred_next = pred_kept;
+    if (push) begin
+      ready_next[next_slot] = push_slot.no_line;
+      error_next[next_slot] = 1'b0;
+      for (int outcome = 0; outcome < NumOutcomes; outcome++) begin
+        busy_next[outcome][next_slot] = 1'b1;
+        pred_next[outcome][next_slot] = pushed_pred[outcome];
+      end
+    end
+  end
+
+  // Pick the next candidate for either grant outcome
+  // The pushed slot stays out of the search because its predecessor lookup is
+  // late. It wins when no waiting slot lies between the start and itself. Its line
+  // is not chosen, because the line of a no-line slot is never read.
+  assign start_next[0] = release_start;
+  assign start_next[1] = release_slot + 1'b1;
+
+  always_comb begin
+    for (int outcome = 0; outcome < NumOutcomes; outcome++) begin
+      waiting_next[outcome] = busy_kept[outcome] & ready_filled & pred_kept[outcome];
+      first_waiting[outcome] = first_from(waiting_next[outcome], start_next[outcome]);
+      pushed_first[outcome] = push && push_slot.no_line && pushed_pred[outcome] &&
+          (waiting_next[outcome] & ahead_of(start_next[outcome], next_slot)) == '0;
+      valid_next[outcome] = |waiting_next[outcome] || pushed_first[outcome];
+
+      // Select the payload of the found slot
+      found_entry[outcome] = '0;
+      line_next[outcome] = '0;
+      found_error[outcome] = 1'b0;
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        if (first_waiting[outcome][slot]) begin
+          found_entry[outcome] = found_entry[outcome] | slot_entry[slot];
+          line_next[outcome]   = line_next[outcome] | slot_line[slot];
+          found_error[outcome] = found_error[outcome] | error_filled[slot];
+        end
+      end
+      if (!found_entry[outcome].no_line && found_error[outcome]) begin
+        found_entry[outcome].resp = RespSlvErr;
+      end
+
+      if (pushed_first[outcome]) begin
+        slot_next[outcome]   = next_slot;
+        onehot_next[outcome] = free_onehot;
+        entry_next[outcome]  = push_slot;
+      end else begin
+        slot_next[outcome]   = index_of(first_waiting[outcome]);
+        onehot_next[outcome] = first_waiting[outcome];
+        entry_next[outcome]  = found_entry[outcome];
+      end
+    end
+  end
+
+  // Release candidate, pointer and credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_start <= '0;
-      credits       <= CreditStart;
+      release_valid  <= 1'b0;
+      release_slot   <= '0;
+      release_onehot <= '0;
+      release_entry  <= '0;
+      release_line   <= '0;
+      release_start  <= '0;
+      credits        <= CreditStart;
     end else begin
-      if (release_grant) begin
-        release_start <= release_slot + 1'b1;
-      end
-      credits <= credits - credit_t'(release_grant) + credit_t'(credit_return);
+      release_valid  <= valid_next[release_grant];
+      release_slot   <= slot_next[release_grant];
+      release_onehot <= onehot_next[release_grant];
+      release_entry  <= entry_next[release_grant];
+      release_line   <= line_next[release_grant];
+      release_start  <= start_next[release_grant];
+      credits        <= credits - credit_t'(release_grant) + credit_t'(credit_return);
     end
   end
 
@@ -179,33 +314,17 @@ module lmf_rob_ring
       is_tail       <= '0;
       bound         <= '0;
     end else begin
+      busy       <= busy_next[release_grant];
+      data_ready <= ready_next;
+      data_error <= error_next;
+      pred_done  <= pred_next[release_grant];
       for (int subch = 0; subch < NumSubch; subch++) begin
         if (bind_valid[subch]) begin
           bound[bind_slot[subch]] <= 1'b1;
         end
-        for (int slot = 0; slot < RingSlots; slot++) begin
-          if (fill_match[subch][slot]) begin
-            data_ready[slot] <= 1'b1;
-            data_error[slot] <= fill_error[subch];
-          end
-        end
       end
 
-      // Free the slot at its release, whatever older slots still wait
-      if (release_grant) begin
-        busy[release_slot] <= 1'b0;
-        if (has_successor[release_slot]) begin
-          pred_done[successor[release_slot]] <= 1'b1;
-        end
-      end
-
-      // A predecessor released at this very edge never learns of its successor,
-      // so the new slot starts with its predecessor done.
       if (push) begin
-        busy[next_slot]          <= 1'b1;
-        data_ready[next_slot]    <= push_slot.no_line;
-        data_error[next_slot]    <= 1'b0;
-        pred_done[next_slot]     <= !match_any || match_releasing;
         has_successor[next_slot] <= 1'b0;
         is_tail[next_slot]       <= 1'b1;
         bound[next_slot]         <= 1'b0;
@@ -236,6 +355,34 @@ module lmf_rob_ring
 
   // Assertions
 `ifndef SYNTHESIS
+  // Scan the present flags in ring order as a reference for the candidate
+  logic       [RingSlots-1:0] releasable;
+  slot_t                      search_slot;
+  ring_slot_t                 search_entry;
+
+  assign releasable = busy & data_ready & pred_done;
+
+  always_comb begin
+    logic found;
+    found       = 1'b0;
+    search_slot = '0;
+    for (int step = 0; step < RingSlots; step++) begin
+      slot_t slot;
+      slot = release_start + slot_t'(step);
+      if (!found && releasable[slot]) begin
+        found       = 1'b1;
+        search_slot = slot;
+      end
+    end
+  end
+
+  always_comb begin
+    search_entry = slot_entry[search_slot];
+    if (!search_entry.no_line && data_error[search_slot]) begin
+      search_entry.resp = RespSlvErr;
+    end
+  end
+
   // Number the pushes to check release order by ID
   longint unsigned                 push_count;
   longint unsigned                 push_order    [RingSlots];
@@ -296,6 +443,19 @@ module lmf_rob_ring
     assert property (@(posedge clk) disable iff (!rst_n)
         busy[slot] && data_ready[slot] && !slot_entry[slot].no_line |-> bound[slot]);
   end
+
+  candidate_is_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid == |releasable && (!release_valid || release_slot == search_slot &&
+      release_entry == search_entry &&
+      (release_entry.no_line || release_line == slot_line[search_slot])));
+
+  one_tail_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> $onehot0(id_match));
+
+  candidate_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> release_onehot == RingSlots'(1) << release_slot);
 
   push_behind_released_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
