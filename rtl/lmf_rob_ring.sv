@@ -65,7 +65,7 @@ module lmf_rob_ring
   logic       [RingSlots-1:0] is_tail;
   logic       [RingSlots-1:0] bound;
 
-  slot_t                      release_start;
+  logic       [RingSlots-1:0] release_start_mask;
   credit_t                    credits;
 
   logic       [RingSlots-1:0] fill_match            [   NumSubch];
@@ -94,7 +94,7 @@ module lmf_rob_ring
   logic       [RingSlots-1:0] pred_next             [NumOutcomes];
   logic                       pushed_pred           [NumOutcomes];
   logic       [RingSlots-1:0] waiting_next          [NumOutcomes];
-  slot_t                      start_next            [NumOutcomes];
+  logic       [RingSlots-1:0] start_next            [NumOutcomes];
   logic       [RingSlots-1:0] first_waiting         [NumOutcomes];
   ring_slot_t                 found_entry           [NumOutcomes];
   logic                       found_error           [NumOutcomes];
@@ -105,23 +105,33 @@ module lmf_rob_ring
   ring_slot_t                 entry_next            [NumOutcomes];
   rob_tag_t                   line_next             [NumOutcomes];
 
-  // Keep the lowest set bit, by a prefix OR of logarithmic depth
-  function automatic logic [RingSlots-1:0] lowest_bit(logic [RingSlots-1:0] vector);
-    logic [RingSlots-1:0] below;
-    below = vector << 1;
+  // Set each bit where the vector has a set bit at or below it
+  function automatic logic [RingSlots-1:0] prefix_or(logic [RingSlots-1:0] vector);
+    logic [RingSlots-1:0] prefix;
+    prefix = vector;
     for (int shift = 1; shift < RingSlots; shift = shift * 2) begin
-      below = below | (below << shift);
+      prefix = prefix | (prefix << shift);
     end
-    return vector & ~below;
+    return prefix;
   endfunction
 
-  // Keep the first set bit at or after a start index, wrapping around
-  function automatic logic [RingSlots-1:0] first_from(logic [RingSlots-1:0] vector, slot_t start);
+  // Keep the lowest set bit
+  function automatic logic [RingSlots-1:0] lowest_bit(logic [RingSlots-1:0] vector);
+    return vector & ~(prefix_or(vector) << 1);
+  endfunction
+
+  // Keep the first set bit inside a start mask, wrapping around to the lowest
+  function automatic logic [RingSlots-1:0] first_from(logic [RingSlots-1:0] vector,
+                                                      logic [RingSlots-1:0] start_mask);
     logic [RingSlots-1:0] upper;
-    for (int slot = 0; slot < RingSlots; slot++) begin
-      upper[slot] = vector[slot] && slot_t'(slot) >= start;
-    end
+    upper = vector & start_mask;
     return (|upper) ? lowest_bit(upper) : lowest_bit(vector);
+  endfunction
+
+  // Mark the slots from the one after a given slot up to the top
+  // After the top slot the ring wraps to slot 0, so every slot is marked.
+  function automatic logic [RingSlots-1:0] mask_after(logic [RingSlots-1:0] onehot);
+    return onehot[RingSlots-1] ? '1 : prefix_or(onehot) << 1;
   endfunction
 
   // Encode a one-hot slot vector, zero when empty
@@ -134,17 +144,12 @@ module lmf_rob_ring
     return index;
   endfunction
 
-  // Mark the slots met going round from a start index before a stop index
-  function automatic logic [RingSlots-1:0] ahead_of(slot_t start, slot_t stop);
-    logic [RingSlots-1:0] window;
-    for (int slot = 0; slot < RingSlots; slot++) begin
-      if (start <= stop) begin
-        window[slot] = slot_t'(slot) >= start && slot_t'(slot) < stop;
-      end else begin
-        window[slot] = slot_t'(slot) >= start || slot_t'(slot) < stop;
-      end
-    end
-    return window;
+  // Mark the slots met going round from the start before a stop slot
+  function automatic logic [RingSlots-1:0] ahead_of(logic [RingSlots-1:0] start_mask,
+                                                    logic [RingSlots-1:0] stop_onehot);
+    logic [RingSlots-1:0] below_stop;
+    below_stop = ~prefix_or(stop_onehot);
+    return (stop_onehot & start_mask) != '0 ? start_mask & below_stop : start_mask | below_stop;
   endfunction
 
   // Match written lines against the bound slots. Comparing every slot keeps
@@ -244,15 +249,15 @@ module lmf_rob_ring
   // The pushed slot stays out of the search because its predecessor lookup is
   // late. It wins when no waiting slot lies between the start and itself. Its line
   // is not chosen, because the line of a no-line slot is never read.
-  assign start_next[0] = release_start;
-  assign start_next[1] = release_slot + 1'b1;
+  assign start_next[0] = release_start_mask;
+  assign start_next[1] = mask_after(release_onehot);
 
   always_comb begin
     for (int outcome = 0; outcome < NumOutcomes; outcome++) begin
       waiting_next[outcome] = busy_kept[outcome] & ready_filled & pred_kept[outcome];
       first_waiting[outcome] = first_from(waiting_next[outcome], start_next[outcome]);
       pushed_first[outcome] = push && push_slot.no_line && pushed_pred[outcome] &&
-          (waiting_next[outcome] & ahead_of(start_next[outcome], next_slot)) == '0;
+          (waiting_next[outcome] & ahead_of(start_next[outcome], free_onehot)) == '0;
       valid_next[outcome] = |waiting_next[outcome] || pushed_first[outcome];
 
       // Select the payload of the found slot
@@ -285,21 +290,21 @@ module lmf_rob_ring
   // Release candidate, pointer and credits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_valid  <= 1'b0;
-      release_slot   <= '0;
-      release_onehot <= '0;
-      release_entry  <= '0;
-      release_line   <= '0;
-      release_start  <= '0;
-      credits        <= CreditStart;
+      release_valid      <= 1'b0;
+      release_slot       <= '0;
+      release_onehot     <= '0;
+      release_entry      <= '0;
+      release_line       <= '0;
+      release_start_mask <= '1;
+      credits            <= CreditStart;
     end else begin
-      release_valid  <= valid_next[release_grant];
-      release_slot   <= slot_next[release_grant];
-      release_onehot <= onehot_next[release_grant];
-      release_entry  <= entry_next[release_grant];
-      release_line   <= line_next[release_grant];
-      release_start  <= start_next[release_grant];
-      credits        <= credits - credit_t'(release_grant) + credit_t'(credit_return);
+      release_valid      <= valid_next[release_grant];
+      release_slot       <= slot_next[release_grant];
+      release_onehot     <= onehot_next[release_grant];
+      release_entry      <= entry_next[release_grant];
+      release_line       <= line_next[release_grant];
+      release_start_mask <= start_next[release_grant];
+      credits            <= credits - credit_t'(release_grant) + credit_t'(credit_return);
     end
   end
 
@@ -368,7 +373,7 @@ module lmf_rob_ring
     search_slot = '0;
     for (int step = 0; step < RingSlots; step++) begin
       slot_t slot;
-      slot = release_start + slot_t'(step);
+      slot = index_of(lowest_bit(release_start_mask)) + slot_t'(step);
       if (!found && releasable[slot]) begin
         found       = 1'b1;
         search_slot = slot;
