@@ -268,6 +268,13 @@ ROB
   owner table lies between a back-end return and the ring and no cycle is
   added.
 
+  The slot offered for release is held with its payload in a candidate
+  register, so the read-port arbiter and the line state start from flops. The
+  next candidate is computed from the flag values about to be loaded, once for
+  a granted and once for a waiting present candidate, and the grant selects
+  between the two at the edge, so a fill or push reaches the candidate at the
+  same edge as it reaches the flags.
+
   A slot is busy from its push but holds a line only from its bind edge, and a
   reused slot still holds the line of its last occupant until then. Each slot
   therefore has a bound bit, set at the bind edge and cleared at the push, and
