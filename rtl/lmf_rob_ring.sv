@@ -79,11 +79,11 @@ module lmf_rob_ring
   logic                       release_valid;
   slot_t                      release_slot;
   logic       [RingSlots-1:0] release_onehot;
-  slot_t                      release_successor;
-  logic                       release_has_successor;
   ring_slot_t                 release_entry;
 
   // Next flags and candidate, indexed by the grant of the present candidate
+  slot_t                      release_successor;
+  logic                       release_has_successor;
   logic       [RingSlots-1:0] ready_filled;
   logic       [RingSlots-1:0] error_filled;
   logic       [RingSlots-1:0] ready_next;
@@ -227,7 +227,8 @@ module lmf_rob_ring
     end
 
     // A predecessor released at this very edge never learns of its successor,
-    // so the new slot starts with its predecessor done.
+    // so the new slot starts with its predecessor done. An ID has one tail at
+    // most, so the candidate's own match bit stands for the slot compare.
     pushed_pred[0] = !match_any;
     pushed_pred[1] = !match_any || (id_match & release_onehot) != '0;
 
