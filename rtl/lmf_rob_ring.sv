@@ -363,8 +363,18 @@ module lmf_rob_ring
 `ifndef SYNTHESIS
   // Scan the present flags in ring order as a reference for the candidate
   logic       [RingSlots-1:0] releasable;
+  slot_t                      search_start;
   slot_t                      search_slot;
   ring_slot_t                 search_entry;
+
+  // Advance the reference start past every granted slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_start <= '0;
+    end else if (release_grant) begin
+      search_start <= release_slot + 1'b1;
+    end
+  end
 
   assign releasable = busy & data_ready & pred_done;
 
@@ -374,7 +384,7 @@ module lmf_rob_ring
     search_slot = '0;
     for (int step = 0; step < RingSlots; step++) begin
       slot_t slot;
-      slot = index_of(lowest_bit(release_start_mask)) + slot_t'(step);
+      slot = search_start + slot_t'(step);
       if (!found && releasable[slot]) begin
         found       = 1'b1;
         search_slot = slot;
