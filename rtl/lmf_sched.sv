@@ -77,7 +77,6 @@ module lmf_sched
   logic       [PoolEntries-1:0]                  now_write;
   logic       [PoolEntries-1:0]                  now_forwarded;
   class_e     [PoolEntries-1:0]                  now_class;
-  bank_t      [PoolEntries-1:0]                  now_bank;
 
   logic                                          alloc_new;
   logic                                          alloc_forwarded;
@@ -91,6 +90,10 @@ module lmf_sched
   logic       [PoolEntries-1:0]                  eligible;
   logic       [PoolEntries-1:0]                  qualified;
   tier_e      [PoolEntries-1:0]                  qualified_tier;
+  logic       [PoolEntries-1:0]                  qualified_starving;
+  logic       [PoolEntries-1:0]                  qualified_row_hit;
+  logic       [   NumBanks-1:0]                  bank_starving;
+  logic       [PoolEntries-1:0]                  hit_held;
 
   logic       [   NumBanks-1:0][   GapWidth-1:0] gap_left;
   logic                                          last_pick_bank;
@@ -168,12 +171,10 @@ module lmf_sched
         now_write[entry]     = alloc.req.write;
         now_forwarded[entry] = alloc_forwarded;
         now_class[entry]     = alloc.req.cls;
-        now_bank[entry]      = bank_of(alloc.req.dram);
       end else begin
         now_write[entry]     = entry_write[entry];
         now_forwarded[entry] = entry_forwarded[entry];
         now_class[entry]     = entry_class[entry];
-        now_bank[entry]      = entry_bank[entry];
       end
     end
   end
@@ -214,29 +215,30 @@ module lmf_sched
 
   // Qualify
   lmf_sched_qualify u_qualify (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mode            (mode),
-      .entry_valid     (now_valid),
-      .entry_write     (now_write),
-      .entry_forwarded (now_forwarded),
-      .entry_class     (now_class),
-      .entry_bank      (now_bank),
-      .blocked         (blocked),
-      .pinned          (pinned),
-      .merge_pending   (merge_pending),
-      .data_complete   (line_complete),
-      .entry_bank_ready(entry_bank_ready),
-      .entry_row_hit   (entry_row_hit),
-      .qos_urgent      (qos_urgent),
-      .starve_urgent   (starve_count_urgent),
-      .wait_urgent     (wait_urgent),
-      .pickable_write  (pickable_write),
-      .read_pending    (read_pending),
-      .write_pending   (write_pending),
-      .eligible        (eligible),
-      .qualified       (qualified),
-      .qualified_tier  (qualified_tier)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mode              (mode),
+      .entry_valid       (now_valid),
+      .entry_write       (now_write),
+      .entry_forwarded   (now_forwarded),
+      .entry_class       (now_class),
+      .blocked           (blocked),
+      .pinned            (pinned),
+      .merge_pending     (merge_pending),
+      .data_complete     (line_complete),
+      .entry_bank_ready  (entry_bank_ready),
+      .entry_row_hit     (entry_row_hit),
+      .qos_urgent        (qos_urgent),
+      .starve_urgent     (starve_count_urgent),
+      .wait_urgent       (wait_urgent),
+      .pickable_write    (pickable_write),
+      .read_pending      (read_pending),
+      .write_pending     (write_pending),
+      .eligible          (eligible),
+      .qualified         (qualified),
+      .qualified_tier    (qualified_tier),
+      .qualified_starving(qualified_starving),
+      .qualified_row_hit (qualified_row_hit)
   );
 
   // Read and write modes
@@ -284,13 +286,28 @@ module lmf_sched
     end
   end
 
+  // Hold back the row hits of banks whose starving entry is still in the pool. The valid bits
+  // drop at the select edge, so the hold ends with the starving entry's pick. It still applies
+  // in the select cycle right after that pick, in which the bank gap masks the whole bank.
+  always_comb begin
+    bank_starving = '0;
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      if (qualified_starving[entry] && entry_valid[entry]) begin
+        bank_starving[entry_bank[entry]] = 1'b1;
+      end
+    end
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      hit_held[entry] = qualified_row_hit[entry] && bank_starving[entry_bank[entry]];
+    end
+  end
+
   // Split the qualified entries by tier. The valid bits drop at the select edge, so they also
   // remove the entries picked since qualification.
   always_comb begin
     for (int unsigned tier = 0; tier < NumTiers; tier++) begin
       for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
         tier_next[tier][entry] = qualified[entry] && qualified_tier[entry] == tier_e'(tier) &&
-            entry_valid[entry] && !gap_block[entry];
+            entry_valid[entry] && !gap_block[entry] && !hit_held[entry];
       end
     end
   end

@@ -13,7 +13,6 @@ module lmf_sched_qualify
     input logic   [PoolEntries-1:0] entry_write,
     input logic   [PoolEntries-1:0] entry_forwarded,
     input class_e [PoolEntries-1:0] entry_class,
-    input bank_t  [PoolEntries-1:0] entry_bank,
 
     // Entry state from the other units
     input logic [PoolEntries-1:0] blocked,
@@ -34,22 +33,25 @@ module lmf_sched_qualify
     // This cycle's result and its registered copy
     output logic  [PoolEntries-1:0] eligible,
     output logic  [PoolEntries-1:0] qualified,
-    output tier_e [PoolEntries-1:0] qualified_tier
+    output tier_e [PoolEntries-1:0] qualified_tier,
+
+    // Registered inputs of the tier stage's row-hit hold
+    output logic [PoolEntries-1:0] qualified_starving,
+    output logic [PoolEntries-1:0] qualified_row_hit
 );
 
-  logic   [PoolEntries-1:0] data_ready;
-  logic   [PoolEntries-1:0] pickable_read;
-  logic   [PoolEntries-1:0] starving;
-  logic   [PoolEntries-1:0] urgent;
-  logic   [PoolEntries-1:0] ready_but_data;
-  logic   [PoolEntries-1:0] ready;
-  logic   [PoolEntries-1:0] mode_allowed;
-  logic   [PoolEntries-1:0] row_hit;
-  logic   [PoolEntries-1:0] hit_blocked;
-  logic   [PoolEntries-1:0] qualify_ok;
-  logic   [   NumBanks-1:0] bank_starving;
-  logic   [   NumBanks-1:0][PoolEntries-1:0] starving_in_bank;
-  tier_e  [PoolEntries-1:0] tier;
+  logic  [PoolEntries-1:0] data_ready;
+  logic  [PoolEntries-1:0] pickable_read;
+  logic  [PoolEntries-1:0] starving;
+  logic  [PoolEntries-1:0] urgent;
+  logic  [PoolEntries-1:0] ready_but_data;
+  logic  [PoolEntries-1:0] ready;
+  logic  [PoolEntries-1:0] mode_allowed;
+  logic  [PoolEntries-1:0] row_hit;
+  logic  [PoolEntries-1:0] starving_ready;
+  logic  [PoolEntries-1:0] holdable_hit;
+  logic  [PoolEntries-1:0] qualify_ok;
+  tier_e [PoolEntries-1:0] tier;
 
   // Sort out what could be picked, ignoring the mode
   always_comb begin
@@ -84,32 +86,19 @@ module lmf_sched_qualify
     end
   end
 
-  // Mark banks holding a starving entry that could go now
-  always_comb begin
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
-        starving_in_bank[bank][entry] = starving[entry] && ready[entry] &&
-            entry_bank[entry] == bank_t'(bank);
-      end
-      bank_starving[bank] = |starving_in_bank[bank];
-    end
-  end
-
-  // Hold back the row hits of those banks
+  // Mark the starving entries that could go now and the row hits they hold back. The tier
+  // stage applies the hold, so that it ends with the starving entry's pick.
   always_comb begin
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
-      hit_blocked[entry] = !urgent[entry] && !entry_forwarded[entry] && entry_row_hit[entry] &&
-          bank_starving[entry_bank[entry]];
-      eligible[entry] = ready[entry] && mode_allowed[entry] && !hit_blocked[entry];
+      starving_ready[entry] = starving[entry] && ready[entry];
+      holdable_hit[entry] = entry_valid[entry] && !urgent[entry] && !entry_forwarded[entry] &&
+          entry_row_hit[entry];
+      eligible[entry] = ready[entry] && mode_allowed[entry];
     end
   end
 
   // Qualify without waiting for write data, which the select stage checks
-  always_comb begin
-    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
-      qualify_ok[entry] = ready_but_data[entry] && mode_allowed[entry] && !hit_blocked[entry];
-    end
-  end
+  assign qualify_ok = ready_but_data & mode_allowed;
 
   // Rank each entry
   always_comb begin
@@ -129,11 +118,15 @@ module lmf_sched_qualify
   // Register the result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qualified      <= '0;
-      qualified_tier <= {PoolEntries{TierRest}};
+      qualified          <= '0;
+      qualified_tier     <= {PoolEntries{TierRest}};
+      qualified_starving <= '0;
+      qualified_row_hit  <= '0;
     end else begin
-      qualified      <= qualify_ok;
-      qualified_tier <= tier;
+      qualified          <= qualify_ok;
+      qualified_tier     <= tier;
+      qualified_starving <= starving_ready;
+      qualified_row_hit  <= holdable_hit;
     end
   end
 

@@ -72,6 +72,10 @@ package lmf_sched_ref_pkg;
     tier_e       tier_history    [      2] [Entries];
     longint      occupant_history[      2] [Entries];
 
+    // Starving entries and holdable row hits of last cycle's qualify
+    bit          starving_last   [Entries];
+    bit          holdable_last   [Entries];
+
     // Bank picks with their cycle, and the pick whose bypass counting is due
     longint      bank_pick_cycle [      $];
     int          bank_pick_bank  [      $];
@@ -84,13 +88,14 @@ package lmf_sched_ref_pkg;
     // This cycle's qualify result, and eligibility with write data for the wait counters
     bit          elig_now        [Entries];
     bit          elig_with_data  [Entries];
+    bit          starving_now    [Entries];
+    bit          holdable_now    [Entries];
     tier_e       tier_now        [Entries];
     longint      occupant_now    [Entries];
     bit          view_valid      [Entries];
     bit          view_write      [Entries];
     bit          view_forwarded  [Entries];
     class_e      view_cls        [Entries];
-    int          view_bank       [Entries];
 
     function new(lmf_cfg_t cfg, sched_regs_t regs);
       this.cfg  = cfg;
@@ -105,6 +110,8 @@ package lmf_sched_ref_pkg;
         waited[e] = 0;
         elig_history[0][e] = 0;
         elig_history[1][e] = 0;
+        starving_last[e] = 0;
+        holdable_last[e] = 0;
       end
       next_order  = 0;
       fallbacks   = 0;
@@ -142,14 +149,12 @@ package lmf_sched_ref_pkg;
       bit ready[Entries];
       bit urgent[Entries];
       bit starving[Entries];
-      bit bank_has_starving[NumBanks];
 
       foreach (valid[e]) begin
         view_valid[e]     = valid[e];
         view_write[e]     = write[e];
         view_forwarded[e] = forwarded[e];
         view_cls[e]       = cls[e];
-        view_bank[e]      = bank_index(dram[e]);
         occupant_now[e]   = order[e];
       end
       if (in.alloc_valid && !in.alloc_merged) begin
@@ -157,7 +162,6 @@ package lmf_sched_ref_pkg;
         view_write[in.alloc_entry]     = in.alloc_write;
         view_forwarded[in.alloc_entry] = in.alloc_forwarded && cfg.fwd_en;
         view_cls[in.alloc_entry]       = in.alloc_cls;
-        view_bank[in.alloc_entry]      = bank_index(in.alloc_dram);
         occupant_now[in.alloc_entry]   = next_order;
       end
 
@@ -169,14 +173,13 @@ package lmf_sched_ref_pkg;
         if (!view_write[e] && !view_forwarded[e]) read_pending = 1;
       end
 
-      foreach (bank_has_starving[b]) bank_has_starving[b] = 0;
       foreach (valid[e]) begin
         ready[e] = view_valid[e] && !in.blocked[e] && !in.pinned[e] &&
             (view_forwarded[e] || in.bank_ready[e]);
         starving[e] = !view_forwarded[e] && starve[e] >= int'(regs.starve_threshold);
         urgent[e] = starving[e] || waited[e] >= int'(regs.wait_limit) || in.qos_urgent[e];
-        if (starving[e] && ready[e] && data_ready_now(e, view_write[e], in))
-          bank_has_starving[view_bank[e]] = 1;
+        starving_now[e] = starving[e] && ready[e] && data_ready_now(e, view_write[e], in);
+        holdable_now[e] = !urgent[e] && !view_forwarded[e] && in.row_hit[e];
       end
 
       foreach (valid[e]) begin
@@ -186,8 +189,6 @@ package lmf_sched_ref_pkg;
         else allowed = mode == ModeRead || !write_pending;
         // Qualify does not wait for write data
         elig_now[e] = ready[e] && allowed;
-        if (!urgent[e] && !view_forwarded[e] && in.row_hit[e] && bank_has_starving[view_bank[e]])
-          elig_now[e] = 0;
         elig_with_data[e] = elig_now[e] && data_ready_now(e, view_write[e], in);
         if (urgent[e]) tier_now[e] = TierUrgent;
         else if (view_cls[e] == ClassCoh) tier_now[e] = TierCoh;
@@ -319,6 +320,10 @@ package lmf_sched_ref_pkg;
       fwd_credits += int'(in.fwd_credit_return);
       if (picked.valid && picked.forwarded) fwd_credits--;
 
+      // Hold back the row hits qualified last cycle while a starving entry of their bank,
+      // ready at that qualify, is still in the pool
+      hold_row_hits();
+
       // Free the pick, remember its bank
       last_pick = picked;
       if (picked.valid) begin
@@ -354,6 +359,21 @@ package lmf_sched_ref_pkg;
       elig_history[1] = elig_now;
       tier_history[1] = tier_now;
       occupant_history[1] = occupant_now;
+      starving_last = starving_now;
+      holdable_last = holdable_now;
+    endfunction
+
+    function void hold_row_hits();
+      bit bank_has_starving[NumBanks];
+      foreach (bank_has_starving[b]) bank_has_starving[b] = 0;
+      foreach (valid[u]) begin
+        if (starving_last[u] && valid[u] && order[u] == occupant_history[1][u])
+          bank_has_starving[bank_index(dram[u])] = 1;
+      end
+      foreach (valid[e]) begin
+        if (holdable_last[e] && valid[e] && bank_has_starving[bank_index(dram[e])])
+          elig_history[1][e] = 0;
+      end
     endfunction
 
     function bit any_valid();
