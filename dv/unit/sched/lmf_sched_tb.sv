@@ -128,6 +128,7 @@ module lmf_sched_tb #(
   bit                             directed_ready;
   bit                             directed_blocked;
   bit                             directed_qos;
+  class_e                         directed_class;
   int                             directed_entry;
 
   // Outputs seen at the last check, for the directed phases
@@ -415,7 +416,7 @@ module lmf_sched_tb #(
       if (e < 0) begin
         fail("no free entry for the directed allocation");
       end else begin
-        allocate(e, directed_write, 0, 0, ClassBe, directed_bank);
+        allocate(e, directed_write, 0, 0, directed_class, directed_bank);
         blocked[e]          <= directed_blocked;
         merge_pending[e]    <= 1'b0;
         data_complete[e]    <= 1'b1;
@@ -618,6 +619,13 @@ module lmf_sched_tb #(
     directed_blocked = is_blocked;
     directed_qos     = qos;
     step();
+  endtask
+
+  // Allocate a read of the given class
+  task automatic add_class_read(class_e cls, int bank, bit hit, bit ready);
+    directed_class = cls;
+    add_entry(bank, 0, hit, ready, 0, 0);
+    directed_class = ClassBe;
   endtask
 
   function automatic int count_pending_writes();
@@ -845,6 +853,84 @@ module lmf_sched_tb #(
     return count;
   endfunction
 
+  // The row-hit hold of a starving entry ends with its pick. A coherent row hit held back by
+  // it must go in the first select cycle after the bank gap, ahead of a younger row miss.
+  task automatic hold_end_phase();
+    sched_regs_t regs;
+    class_e      younger_classes[2] = '{ClassCoh, ClassBe};
+    int          starved;
+    int          held;
+    int          younger;
+    int          waited;
+    tier_e       held_tier;
+    longint      starved_cycle;
+    regs                  = sched_regs_default();
+    regs.bank_gap         = 4'd1;
+    regs.starve_threshold = 8'd2;
+    regs.wait_limit       = 12'd4095;
+    regs.write_high       = 7'd127;
+    set_regs(regs);
+    be_latency_max = 6;
+
+    foreach (younger_classes[i]) begin
+      $display(
+          "sched_tb: hold end phase, gap 1, bank 6, coherent row hit before a younger %s row miss",
+          younger_classes[i].name());
+      open_everything();
+
+      // Turn a hazard-blocked row miss urgent with two younger row hits
+      add_entry(6, 0, 0, 1, 1, 0);
+      starved = directed_entry;
+      add_entry(6, 0, 1, 1, 0, 0);
+      add_entry(6, 0, 1, 1, 0, 0);
+      waited = 0;
+      while (!seen_starve_urgent[starved] && waited < 40) begin
+        step();
+        waited++;
+      end
+      if (!seen_starve_urgent[starved]) fail("blocked row miss did not turn urgent");
+
+      // Queue the coherent row hit and the younger row miss on the closed bank
+      add_class_read(ClassCoh, 6, 1, 0);
+      held = directed_entry;
+      add_class_read(younger_classes[i], 6, 0, 0);
+      younger = directed_entry;
+      repeat (2) step();
+
+      // Open all three at once
+      blocked[starved]          <= 1'b0;
+      entry_bank_ready[held]    <= 1'b1;
+      entry_bank_ready[younger] <= 1'b1;
+      waited = 0;
+      while ((in_use[starved] || in_use[held] || in_use[younger]) && waited < 40) begin
+        step();
+        if (seen_pick.valid && seen_pick.entry == held) held_tier = seen_pick.tier;
+        waited++;
+      end
+
+      // Check the order, the tier and the cycle of the held row hit
+      starved_cycle = entry_pick_cycle[starved];
+      if (in_use[starved] || in_use[held] || in_use[younger]) begin
+        fail("hold end phase: an entry was never picked");
+      end else if (entry_pick_cycle[held] != starved_cycle + 2 ||
+                   entry_pick_cycle[younger] <= entry_pick_cycle[held] ||
+                   held_tier != TierCoh) begin
+        fail($sformatf(
+             "urgent pick in cycle %0d, coherent row hit picked from %s %0d cycles later, younger row miss %0d cycles later",
+             starved_cycle,
+             held_tier.name(),
+             entry_pick_cycle[held] - starved_cycle,
+             entry_pick_cycle[younger] - starved_cycle
+             ));
+      end else begin
+        $display(
+            "sched_tb: urgent pick in cycle %0d, coherent row hit picked 2 cycles later, younger row miss %0d",
+            starved_cycle, entry_pick_cycle[younger] - starved_cycle);
+      end
+      drain_pool(100);
+    end
+  endtask
+
   // A row miss among row hits of other banks turns urgent at the wait limit
   task automatic wait_phase();
     sched_regs_t regs;
@@ -945,6 +1031,7 @@ module lmf_sched_tb #(
     traffic_on = 0;
     drain = 0;
     directed_alloc = 0;
+    directed_class = ClassBe;
     total_picks = 0;
     alloc = '0;
     wbuf_rd_data = '0;
@@ -969,6 +1056,7 @@ module lmf_sched_tb #(
     starvation_phase();
     wait_phase();
     gap_phase();
+    hold_end_phase();
 
     // Reset in mid-traffic, then run on
     $display("sched_tb: reset under traffic");
