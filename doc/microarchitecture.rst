@@ -173,6 +173,19 @@ Candidates
   the select stage. The hazard unit refuses merges into and forwards from such
   an entry, because the select stage can pick it in the cycle of the lookup.
 
+Row-hit hold
+  Qualify registers two marks per entry with the qualify vector: the
+  starvation-urgent entries that could be picked, and the row hits that are
+  neither urgent nor forwarded. In the tier cycle the scheduler leaves out a
+  marked row hit when a marked starving entry of its bank still has its valid
+  bit set. The valid bit drops at the edge that ends the starving entry's
+  select cycle P, so the tier vector of cycle P+1 no longer holds the bank's
+  row hits, and they can be picked from P+2. The tier vector that select uses
+  in P+1 was formed in P and still holds them, but in P+1 the select stage
+  masks the bank that ``pick`` names, because ``bank_gap`` is at least 1
+  (Register map, Protected registers). A held row hit is still eligible, so
+  it counts its cycles toward ``wait_limit``.
+
 Write data
   A writer offers a beat (``wbuf_wr``: entry, data, strobe, ``last``) with a
   valid/ready handshake; the beat is written at the edge where both are high.
