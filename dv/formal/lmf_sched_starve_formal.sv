@@ -46,6 +46,7 @@ module lmf_sched_starve_formal #(
   logic [        Banks-1:0]                     bank_starving;
   logic [      Entries-1:0]                     hit_blocked;
   logic [      Entries-1:0]                     eligible;
+  logic [      Entries-1:0]                     pickable;
   logic [      Entries-1:0]                     urgent_live;
   logic [      Entries-1:0]                     hit_live;
   logic [      Entries-1:0]                     candidates;
@@ -115,7 +116,9 @@ module lmf_sched_starve_formal #(
 
   assign now_valid = entry_valid | (Entries'(alloc_valid) << alloc_entry);
 
-  // Block the row hits of a bank with a ready starving entry
+  // Hold the row hits of a bank with a ready starving entry
+  // A held row hit stays eligible and counts toward its wait limit, as in the
+  // scheduler, but it cannot be picked.
   always_comb begin
     urgent    = starve_urgent | wait_urgent | qos_urgent;
     ready_now = entry_valid & ready;
@@ -126,19 +129,20 @@ module lmf_sched_starve_formal #(
     for (int entry = 0; entry < Entries; entry++) begin
       hit_blocked[entry] = !urgent[entry] && row_hit[entry] && bank_starving[entry_bank[entry]];
     end
-    eligible = ready_now & ~hit_blocked;
+    eligible = ready_now;
+    pickable = ready_now & ~hit_blocked;
   end
 
   // Pick the oldest live entry of the highest tier that has one
   always_comb begin
-    urgent_live = eligible & urgent & live;
-    hit_live    = eligible & row_hit & live;
+    urgent_live = pickable & urgent & live;
+    hit_live    = pickable & row_hit & live;
     if (urgent_live != '0) begin
       candidates = urgent_live;
     end else if (hit_live != '0) begin
       candidates = hit_live;
     end else begin
-      candidates = eligible & live;
+      candidates = pickable & live;
     end
     for (int entry = 0; entry < Entries; entry++) begin
       winner[entry] = candidates[entry] && (candidates & older[entry]) == '0;
