@@ -411,9 +411,12 @@ shared part, an AXI read of port p may take a line of the half when
 * h_p < ``rob_reserve[p]`` or the sum of v_q over the three ports is below
   S_rob.
 
-A line freed in the admission cycle can be counted as free. The reset cap of
-every port is its reserve plus the shared part, so the cap does not bind until
-you lower it.
+The rule is applied to the lines held at the start of the admission cycle.
+A line taken by an admission counts from the next cycle, so a port never
+passes its cap or the shared part. A line that the ROB frees in cycle t still
+counts in cycle t and is free for admissions from cycle t + 1 on. The reset
+cap of every port is its reserve plus the shared part, so the cap does not
+bind until you lower it.
 
 AXI reads and AXI writes are counted apart in each bank. An AXI read is not
 admitted while its bank already holds ``bank_queue_max`` (reset 4) AXI reads
