@@ -240,8 +240,10 @@ could close into a deadlock. They stay live because of these rules:
 * A write's W data is taken only once the write is admitted, and a port's
   writes are admitted in order.
 * The class allowance and the ROB line rule never count fewer entries or
-  lines than are in use. A lag only delays an admission, because the counts
-  catch up with every free within two cycles whatever else happens.
+  lines than are in use. The allowance counts a freed entry two cycles after
+  the free, and the ROB line rule counts a freed line one cycle after it. A
+  lag only delays an admission, because the counts catch up with every free
+  whatever else happens.
 
 ROB lines
 ~~~~~~~~~
@@ -252,11 +254,13 @@ subchannel are admitted in split order. Take the oldest read line X of port p
 that is not yet admitted, and let b be its half. Every line that p holds in b
 was admitted before X and is older, so every line it waits for is older than
 X and already admitted. The back end returns each of them and the master
-takes R, so they are all released and p comes to hold no line in b. The other ports then hold at most
-their reserves plus the shared part, which leaves at least ``rob_reserve[p]``
-lines free, and p is below its reserve and its cap. X is admitted once
-arbitration reaches p, and by induction over the split order every read of
-every port is admitted.
+takes R, so they are all released and p comes to hold no line in b. From the
+cycle after the last of them is freed, the rule counts no line of p in b, so
+p is below its reserve and its cap and has room. The rule bounds the counts
+of the other ports, which are never below their lines in use, by their
+reserves plus the shared part. That leaves at least ``rob_reserve[p]`` lines
+free, and X is admitted once arbitration reaches p. By induction over the
+split order every read of every port is admitted.
 
 The case of the first design review (two ports, two halves, each port's
 younger same-ID lines filling the half in which the other port's older line
