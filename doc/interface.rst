@@ -412,8 +412,9 @@ shared part, an AXI read of port p may take a line of the half when
   S_rob.
 
 The rule is applied to the lines held at the start of the admission cycle.
-A line taken by an admission counts from the next cycle, so a port never
-passes its cap or the shared part. A line that the ROB frees in cycle t still
+A line taken by an admission counts from the next cycle. Because a
+subchannel admits at most one request per cycle, a port never passes its cap
+or the shared part. A line that the ROB frees in cycle t still
 counts in cycle t and is free for admissions from cycle t + 1 on. The reset
 cap of every port is its reserve plus the shared part, so the cap does not
 bind until you lower it.
