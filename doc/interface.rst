@@ -414,10 +414,22 @@ shared part, an AXI read of port p may take a line of the half when
 The rule is applied to the lines held at the start of the admission cycle.
 A line taken by an admission counts from the next cycle. Because a
 subchannel admits at most one request per cycle, a port never passes its cap
-or the shared part. A line that the ROB frees in cycle t still
-counts in cycle t and is free for admissions from cycle t + 1 on. The reset
-cap of every port is its reserve plus the shared part, so the cap does not
-bind until you lower it.
+or the shared part. A line is freed in the cycle in which the ROB hands it to
+the R buffer of its port, and it is free for admissions from the next cycle
+on. The R buffer of a port holds 4 lines over both halves, and a line keeps
+its place there until its last R beat has been accepted.
+
+The reset cap of every port is the number of AXI lines of a half (48, or 64
+in the min build). The rule never lets a port pass its reserve plus the
+shared part, which is at most that number, so whatever the reserves, the cap
+does not bind until you lower it.
+
+A checker cannot see the free, so it applies the rule to a lower bound of
+the lines each port holds in the half. A line is surely held from its
+admission until its read data has reached the block (its back-end return, or
+the pick of the write that serves a forwarded read). Of the lines of a port
+whose last R beat has not been accepted, at most 4 are free. The checker must
+not report a refusal as an error.
 
 AXI reads and AXI writes are counted apart in each bank. An AXI read is not
 admitted while its bank already holds ``bank_queue_max`` (reset 4) AXI reads
