@@ -218,15 +218,18 @@ Write-buffer read
   counts the collisions.
 
 Bank counts
-  Bank tracking counts the entries of each bank, and among them the AXI
-  entries. A count rises at the edge that ends the cycle in which ``alloc``
-  names the entry (edge 3 of the table above) and falls at the edge that ends
-  the cycle in which ``pick`` names it. Admission refuses an AXI request to a
-  bank whose AXI count, plus the AXI entry that ``alloc`` holds for that bank,
-  has reached ``bank_queue_max``. Admission takes one request per cycle, so
-  that sum counts every earlier admission and the cap is never exceeded. The
-  check does not take out the entry that ``pick`` names, so a slot freed by a
-  pick in cycle P can be taken by a lookup in P+2 at the earliest.
+  Bank tracking counts the entries of each bank, and among them the AXI reads
+  and the AXI writes apart. A count rises at the edge that ends the cycle in
+  which ``alloc`` names the entry (edge 3 of the table above) and falls at the
+  edge that ends the cycle in which ``pick`` names it. Admission refuses an
+  AXI read to a bank whose AXI read count, plus the entry that ``alloc`` holds
+  for that bank if it is an AXI read, has reached ``bank_queue_max``. An AXI
+  write is refused in the same way against the AXI write count and an AXI
+  write in ``alloc``. Admission takes one request per cycle, so each sum
+  counts every earlier admission of its kind and neither cap is ever
+  exceeded. The check does not take out the entry that ``pick`` names, so a
+  slot freed by a pick in cycle P can be taken by a lookup in P+2 at the
+  earliest.
 
   The last-to-bank hint of a command is set when the bank's count, with the
   entry that ``alloc`` holds added and the entry that ``pick`` names taken
