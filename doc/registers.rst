@@ -75,8 +75,8 @@ Offset       Name                Access  Reset                  Contents
 0x148        ADM_ROB_RESERVE     P       0x00040404             Reserved ROB lines per port
 0x14C        ADM_BANK_QUEUE      P       0x00000004             AXI reads and writes per bank
 0x150        ADM_WEIGHT          P       0x00010101             Arbitration weight per port
-0x154        ADM_ROB_CAP         P       0x00282828 /           ROB lines per port at most
-                                         0x00383838
+0x154        ADM_ROB_CAP         P       0x00303030 /           ROB lines per port at most
+                                         0x00404040
 0x160        SCH_WATERMARK       P       0x00080820             Write-mode watermarks and batch
 0x164        SCH_TIMEOUT         P       0x02000080             Mode timeout and wait limit
 0x168        SCH_BANK            P       0x00001004             Bank gap and starvation
@@ -297,9 +297,10 @@ are kept for coherent reads. A ROB reserve of at least one line in each half,
 with reserves that fit in the AXI lines, lets the oldest waiting read of every
 port take a line, so the ports cannot deadlock one another through the ROB. A
 cap below the reserve would leave reserved lines that the port can never use.
-At reset each port keeps 4 lines of each half, and its cap is its reserve
-plus the shared part (40 lines, 56 in the min build), which leaves a port of
-high weight free to take the lines that its share needs. The read reserves keep writes that wait for W data from taking every
+At reset each port keeps 4 lines of each half, and its cap is every AXI line
+of the half (48, or 64 in the min build). A port then holds at most its
+reserve plus the shared part for any legal reserves, and a port of high
+weight is free to take the lines that its share needs. The read reserves keep writes that wait for W data from taking every
 entry that the reads supplying that data would need; without them a copy
 engine can deadlock the pool.
 

@@ -407,7 +407,7 @@ package lmf_pkg;
     regs.alpha_exp[ClassBe] = 3'd0;
     regs.alpha_exp[ClassWr] = 3'd0;
     regs.rob_reserve = '{default: 7'd4};
-    regs.rob_cap = '{default: cfg.coh_en ? 7'd40 : 7'd56};
+    regs.rob_cap = '{default: cfg.coh_en ? 7'd48 : 7'd64};
     regs.bank_queue_max = 6'd4;
     regs.weight = '{default: 4'd1};
     return regs;

@@ -348,7 +348,7 @@ void lmf_model_init(int build_min, int seed) {
   lmf_state.alpha_exp[LMF_CLASS_RT] = 1;
   for (int p = 0; p < LMF_PORTS; p++) {
     lmf_state.rob_reserve[p] = 4;
-    lmf_state.rob_cap[p] = build_min ? 56 : 40;
+    lmf_state.rob_cap[p] = build_min ? 64 : 48;
   }
   for (int p = 0; p < LMF_PORTS; p++) lmf_state.rt_level[p] = 12;
   lmf_state.bank_gap = 4;

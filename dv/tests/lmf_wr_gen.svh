@@ -590,7 +590,7 @@ class csr_map;
     add(12'h148, "ADM_ROB_RESERVE", AccessProt, 32'h00040404, 32'h007F7F7F);
     add(12'h14C, "ADM_BANK_QUEUE", AccessProt, 32'h00000004, 32'h0000003F);
     add(12'h150, "ADM_WEIGHT", AccessProt, 32'h00010101, 32'h000F0F0F);
-    add(12'h154, "ADM_ROB_CAP", AccessProt, build_min ? 32'h00383838 : 32'h00282828,
+    add(12'h154, "ADM_ROB_CAP", AccessProt, build_min ? 32'h00404040 : 32'h00303030,
         32'h007F7F7F);
     add(12'h160, "SCH_WATERMARK", AccessProt, 32'h00080820, 32'h007F7F7F);
     add(12'h164, "SCH_TIMEOUT", AccessProt, 32'h02000080, 32'h0FFF03FF);

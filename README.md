@@ -106,7 +106,7 @@ Each failing test below stays in the suite and is marked `known` in
   0.970, listed in `dv/coverage/known.txt`). Each port splits its lines in
   order, so both subchannels advance through one address stream, and the
   subchannel that gets fewer lines in the window falls short. The ROB lines no
-  longer bind: each port holds 13 to 15 lines of a half against a cap of 40.
+  longer bind: each port holds 13 to 15 lines of a half against a cap of 48.
   Three attempts were made (QoS holds no port with equal weights; a port at its
   ROB limit is admitted in the cycle a line is freed; per-port ROB reserves with
   a shared part). Reaching the target on every seed needs deeper read queues or
