@@ -342,3 +342,76 @@ specification (Coherent port) and showed these faults in the pair rule.
        instead (interface specification, Where requests meet; ordering page,
        Merging). The hazard unit refuses such a merge and asserts it.
      - ``coh_axi_merge``; hazard assertion on merges into coherent writes
+
+Review of the registered ROB line rule
+--------------------------------------
+
+This review read the ROB line rule evaluated a cycle ahead, with a freed line
+counted one cycle after the free, against the requirements. It found the room
+flop sound: the rule is applied exactly to the lines held at the start of each
+cycle, a write, a coherent read or no commit loads the result with no line
+taken, and the counts are never below the lines in use. It also found sound
+the agreement of the lag statements across the interface specification, the
+microarchitecture and the ordering description, the reset to refuse every
+port, the CSR timing of a reserve or cap write, the deadlock argument of the
+ordering description (ROB lines), the coherent ROB lines, the reset arithmetic,
+the bank cap with the entry in ``alloc`` and the bandwidth shares. It did not
+check sustained dispatch, and the credit model's default-build run with the
+lag is made by hand rather than by ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The coherent wait bound assumes that only the AXI command right after
+       each coherent request is a row miss. With 4 coherent reads waiting on
+       bank b, 12 other coherent requests to other banks and 4 urgent older
+       AXI reads to row R in the bank, the AXI read in progress, three
+       coherent reads and three AXI reads alternate as misses (16 cycles
+       each), a refresh follows (120), and the refresh leaves the bank
+       precharged, so the fourth AXI read is a miss too. With 12 cycles of
+       other-bank coherent picks the wait is 260 cycles against the stated 252
+       and the 256 target. A fifth coherent request to another row as the
+       command in progress gives 259.
+     - major
+     - See the coherent wait section.
+     - Not yet in the suite
+   * - The microarchitecture kept one AXI count per bank and checked it, with
+       the AXI entry in ``alloc``, against ``bank_queue_max``, while the
+       interface specification caps AXI reads and AXI writes apart. A unit
+       built from the microarchitecture hangs on the copy-engine case: 4
+       single-line writes to distinct rows of bank b whose W data waits for R
+       data fill the one count, and every read of bank b is refused.
+     - minor
+     - The microarchitecture (Bank counts) keeps an AXI read count and an AXI
+       write count per bank, and the entry in ``alloc`` is added only to the
+       count of its own kind, as the RTL does.
+     - ``bank_cap_copy`` in both builds, with ``bank_queue_max`` of 16 and 4
+   * - The rule could not be checked from the ports. No port shows the free,
+       so with a reserve and cap of 1 for port 0 and RREADY held low, a
+       checker that counts a line until its last R beat sees port 0 hold 2
+       lines once the second read is admitted, while a checker that counts
+       until the free cannot see it.
+     - minor
+     - The interface specification (ROB lines and bank cap) gives the free
+       point: a line is freed when the ROB hands it to its port's R buffer,
+       which holds 4 lines over both halves until their last R beats are
+       accepted. It also gives a checker its lower bound on the lines held
+       and tells it not to report a refusal.
+     - ``rob_free_point`` in both builds (port 0 with a reserve and cap of 1
+       and RREADY low: exactly 5 of 8 reads admitted, none answered, then
+       every read answered); the testbench's ROB line check in every test
+   * - With the reset cap of 40 (reserve plus shared part), firmware that
+       lowers the reserves to 1, 1 and 1 raises the shared part to 45, but
+       port 0 still stops at 40 lines and leaves 5 AXI lines unused, against
+       the statement that the cap does not bind until it is lowered.
+     - minor
+     - Every cap resets to the AXI lines of a half (48, or 64 in the min
+       build), which bounds no legal set of reserves, because the rule keeps
+       a port at or below its reserve plus the shared part.
+     - ``csr_regs`` and ``csr_reset`` (reset values in both builds),
+       ``rob_reserve_one``
