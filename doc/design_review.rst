@@ -406,9 +406,10 @@ lag is made by hand rather than by ``make model``.
        and RREADY low: exactly 5 of 8 reads admitted, none answered, then
        every read answered); the testbench's ROB line check in every test
    * - With the reset cap of 40 (reserve plus shared part), firmware that
-       lowers the reserves to 1, 1 and 1 raises the shared part to 45, but
-       port 0 still stops at 40 lines and leaves 5 AXI lines unused, against
-       the statement that the cap does not bind until it is lowered.
+       lowers the reserves to 1, 1 and 1 raises the shared part to 45, so the
+       rule lets port 0 hold 46 lines. Port 0 still stops at 40 and leaves
+       AXI lines unused, against the statement that the cap does not bind
+       until it is lowered.
      - minor
      - Every cap resets to the AXI lines of a half (48, or 64 in the min
        build), which bounds no legal set of reserves, because the rule keeps
