@@ -34,6 +34,7 @@ package lmf_tests_pkg;
   `include "wr_strobe_lanes.svh"
   `include "bank_cap_copy.svh"
   `include "rob_reserve_one.svh"
+  `include "rob_free_point.svh"
   `include "csr_regs.svh"
   `include "csr_refuse.svh"
   `include "csr_errors.svh"
@@ -208,6 +209,10 @@ package lmf_tests_pkg;
       end
       "rob_reserve_one": begin
         rob_reserve_one_test test = new();
+        return test;
+      end
+      "rob_free_point": begin
+        rob_free_point_test test = new();
         return test;
       end
       "csr_regs": begin
