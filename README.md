@@ -122,7 +122,7 @@ Each failing test below stays in the suite and is marked `known` in
 - Timing is not signed off. The synthesis estimate meets 2.78 ns (+67 ps
   default, +40 ps min), but the netlist before repair misses by 396.9 ps
   (default) and 296.4 ps (min). The failing paths are logic depth in the ROB's
-  round-robin release select, in the ROB line rule of admission (which reaches
+  round-robin release select, in the bank cap of admission (which reaches
   the hazard CAM through the lookup) and in the address map's row table
   (`syn/README.rst`). Each needs a register stage. Place and route,
   equivalence checking of the netlists and gate-level simulation have not been
