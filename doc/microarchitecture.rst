@@ -231,15 +231,18 @@ Write-buffer read
   counts the collisions.
 
 Bank counts
-  Bank tracking counts the entries of each bank, and among them the AXI
-  entries. A count rises at the edge that ends the cycle in which ``alloc``
-  names the entry (edge 3 of the table above) and falls at the edge that ends
-  the cycle in which ``pick`` names it. Admission refuses an AXI request to a
-  bank whose AXI count, plus the AXI entry that ``alloc`` holds for that bank,
-  has reached ``bank_queue_max``. Admission takes one request per cycle, so
-  that sum counts every earlier admission and the cap is never exceeded. The
-  check does not take out the entry that ``pick`` names, so a slot freed by a
-  pick in cycle P can be taken by a lookup in P+2 at the earliest.
+  Bank tracking counts the entries of each bank, and among them the AXI reads
+  and the AXI writes apart. A count rises at the edge that ends the cycle in
+  which ``alloc`` names the entry (edge 3 of the table above) and falls at the
+  edge that ends the cycle in which ``pick`` names it. Admission refuses an
+  AXI read to a bank whose AXI read count, plus the entry that ``alloc`` holds
+  for that bank if it is an AXI read, has reached ``bank_queue_max``. An AXI
+  write is refused in the same way against the AXI write count and an AXI
+  write in ``alloc``. Admission takes one request per cycle, so each sum
+  counts every earlier admission of its kind and neither cap is ever
+  exceeded. The check does not take out the entry that ``pick`` names, so a
+  slot freed by a pick in cycle P can be taken by a lookup in P+2 at the
+  earliest.
 
   The last-to-bank hint of a command is set when the bank's count, with the
   entry that ``alloc`` holds added and the entry that ``pick`` names taken
@@ -311,6 +314,21 @@ Class allowance
   refuse every class, which costs nothing because the ports are closed after
   reset. The protected fields change only while the block is quiesced and
   idle, so the one-cycle delay of a CSR write is never seen by a request.
+
+ROB line room
+  Admission keeps one room flop per AXI port, loaded at every edge, and the
+  head eligibility of the next cycle reads only these flops. In each cycle it
+  forms the per-port line counts of the next cycle from the registered counts
+  less the lines that the ROB frees in this cycle, and evaluates the ROB line
+  rule on them four times: with no line taken, and with one line added to
+  port 0, 1 or 2. An AXI read that commits in this cycle selects the result of
+  its port, and any other cycle (a write, a coherent read or no commit) loads
+  the result with no line taken. The room of a cycle is therefore the rule
+  applied to exactly the lines held at its start. A free reaches the room
+  one cycle after its pulse, because the room of the free's own cycle was
+  loaded before the pulse. The flops reset to refuse every port. The reserves
+  and caps change only while the block is quiesced and idle, so a request
+  never sees the one cycle in which the room still follows the old values.
 
 Opening after reset
   ``lmf_top`` keeps every port closed, ignores back-end returns and credit

@@ -108,7 +108,7 @@ Each failing test below stays in the suite and is marked `known` in
   0.970, listed in `dv/coverage/known.txt`). Each port splits its lines in
   order, so both subchannels advance through one address stream, and the
   subchannel that gets fewer lines in the window falls short. The ROB lines no
-  longer bind: each port holds 13 to 15 lines of a half against a cap of 40.
+  longer bind: each port holds 13 to 15 lines of a half against a cap of 48.
   Three attempts were made (QoS holds no port with equal weights; a port at its
   ROB limit is admitted in the cycle a line is freed; per-port ROB reserves with
   a shared part). Reaching the target on every seed needs deeper read queues or
@@ -124,7 +124,7 @@ Each failing test below stays in the suite and is marked `known` in
 - Timing is not signed off. The synthesis estimate meets 2.78 ns (+67 ps
   default, +40 ps min), but the netlist before repair misses by 396.9 ps
   (default) and 296.4 ps (min). The failing paths are logic depth in the ROB's
-  round-robin release select, in the ROB line rule of admission (which reaches
+  round-robin release select, in the bank cap of admission (which reaches
   the hazard CAM through the lookup) and in the address map's row table
   (`syn/README.rst`). Each needs a register stage. Place and route,
   equivalence checking of the netlists and gate-level simulation have not been
