@@ -343,21 +343,23 @@ specification (Coherent port) and showed these faults in the pair rule.
        Merging). The hazard unit refuses such a merge and asserts it.
      - ``coh_axi_merge``; hazard assertion on merges into coherent writes
 
-Review of the registered ROB line rule
---------------------------------------
+Review of the ROB line rule and the bank caps
+---------------------------------------------
 
-This review read the ROB line rule evaluated a cycle ahead, with a freed line
-counted one cycle after the free, against the requirements. It found the room
-flop sound: the rule is applied exactly to the lines held at the start of each
-cycle, a write, a coherent read or no commit loads the result with no line
-taken, and the counts are never below the lines in use. It also found sound
-the agreement of the lag statements across the interface specification, the
-microarchitecture and the ordering description, the reset to refuse every
-port, the CSR timing of a reserve or cap write, the deadlock argument of the
-ordering description (ROB lines), the coherent ROB lines, the reset arithmetic,
-the bank cap with the entry in ``alloc`` and the bandwidth shares. It did not
-check sustained dispatch, and the credit model's default-build run with the
-lag is made by hand rather than by ``make model``.
+This review read a version of the ROB line rule that was evaluated a cycle
+ahead, with a freed line counted one cycle after the free, against the
+requirements. It found that rule sound (the rule applied exactly to the lines
+held at the start of each cycle, the counts never below the lines in use, the
+reset to refuse every port, the CSR timing of a reserve or cap write, and the
+deadlock argument of the ordering description with the lag). It also found
+sound the coherent ROB lines, the reset arithmetic, the bank cap with the entry
+in ``alloc`` and the bandwidth shares. It did not check sustained dispatch.
+
+The registered rule was then not kept. In synthesis the hazard CAM's worst path
+moved to the bank cap with the same slack, and the one-cycle lag of a freed
+line lowered ``dispatch_rate`` seed 15 below 0.97. The design counts a freed
+line in the cycle of its free, as before the review. The findings below hold
+for the rule as it stands.
 
 .. list-table::
    :header-rows: 1

@@ -411,12 +411,11 @@ shared part, an AXI read of port p may take a line of the half when
 * h_p < ``rob_reserve[p]`` or the sum of v_q over the three ports is below
   S_rob.
 
-The rule is applied to the lines held at the start of the admission cycle.
 A line taken by an admission counts from the next cycle. Because a
 subchannel admits at most one request per cycle, a port never passes its cap
 or the shared part. A line is freed in the cycle in which the ROB hands it to
-the R buffer of its port, and it is free for admissions from the next cycle
-on. The R buffer of a port holds 4 lines over both halves, and a line keeps
+the R buffer of its port, and an admission in that same cycle can already
+count it as free. The R buffer of a port holds 4 lines over both halves, and a line keeps
 its place there until its last R beat has been accepted.
 
 The reset cap of every port is the number of AXI lines of a half (48, or 64

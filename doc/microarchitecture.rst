@@ -315,21 +315,6 @@ Class allowance
   reset. The protected fields change only while the block is quiesced and
   idle, so the one-cycle delay of a CSR write is never seen by a request.
 
-ROB line room
-  Admission keeps one room flop per AXI port, loaded at every edge, and the
-  head eligibility of the next cycle reads only these flops. In each cycle it
-  forms the per-port line counts of the next cycle from the registered counts
-  less the lines that the ROB frees in this cycle, and evaluates the ROB line
-  rule on them four times: with no line taken, and with one line added to
-  port 0, 1 or 2. An AXI read that commits in this cycle selects the result of
-  its port, and any other cycle (a write, a coherent read or no commit) loads
-  the result with no line taken. The room of a cycle is therefore the rule
-  applied to exactly the lines held at its start. A free reaches the room
-  one cycle after its pulse, because the room of the free's own cycle was
-  loaded before the pulse. The flops reset to refuse every port. The reserves
-  and caps change only while the block is quiesced and idle, so a request
-  never sees the one cycle in which the room still follows the old values.
-
 Opening after reset
   ``lmf_top`` keeps every port closed, ignores back-end returns and credit
   pulses, and holds ``be_open`` low for a subchannel until ``be_idle`` has been

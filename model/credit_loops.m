@@ -21,9 +21,6 @@ const
   RobReserve: 1;
   RobCap: 2;
   RobShared: RobAxiLines - NumPorts * RobReserve;
-  -- Count a freed ROB line one cycle late. It is off in the default build,
-  -- whose run with it takes over seven minutes.
-  RobFreeLag: !CohEn;
 
   BeCredits: 1;
   PortBudget: 3;
@@ -83,7 +80,6 @@ var
   coh_budget: 0..CohBudget;
   complete_writes: array [Subch] of PoolCount;
   back_end: array [Subch] of BackEnd;
-  rob_freed: array [Subch] of array [Port] of RobCount;
 
 -- Occupancy of one class in one subchannel pool
 function occupancy(s: Subch; c: ClassKind): PoolCount;
@@ -149,12 +145,11 @@ begin
   return coh[s].phase = CohQueued;
 end;
 
--- ROB lines of a port in a half, counted from admission until the cycle
--- after the free
+-- ROB lines of a port in a half, held from admission to release
 function rob_lines_held(s: Subch; p: Port): RobCount;
 var count: RobCount;
 begin
-  count := rob_freed[s][p];
+  count := 0;
   for i: ReadIndex do
     if i < ports[p].read_count & ports[p].reads[i].subch = s
        & ports[p].reads[i].phase != ReadQueued then
@@ -281,7 +276,6 @@ begin
     for p: Port do back_end[s].port_reads_inflight[p] := 0; endfor;
     back_end[s].coh_read_inflight := false;
     back_end[s].writes_inflight := 0;
-    for p: Port do rob_freed[s][p] := 0; endfor;
   endfor;
 end;
 
@@ -330,21 +324,8 @@ ruleset p: Port do
   rule "R line accepted by master"
     ports[p].read_count > 0 & ports[p].reads[0].phase = ReadReturned
   ==>
-  var s: Subch;
   begin
-    s := ports[p].reads[0].subch;
-    if RobFreeLag then rob_freed[s][p] := rob_freed[s][p] + 1; endif;
     pop_read(p);
-  end;
-endruleset;
-
--- The ROB line rule counts a freed line one cycle after the free
-ruleset s: Subch; p: Port do
-  rule "freed ROB lines counted"
-    rob_freed[s][p] > 0
-  ==>
-  begin
-    rob_freed[s][p] := 0;
   end;
 endruleset;
 
@@ -498,7 +479,6 @@ rule "finished"
   & coh_budget = 0
   & forall s: Subch do
       coh[s].phase = CohIdle & complete_writes[s] = 0 & back_end[s].writes_inflight = 0
-      & forall p: Port do rob_freed[s][p] = 0 endforall
     endforall
 ==>
 begin
@@ -509,10 +489,6 @@ cover "writes hold every entry their class may take"
 
 cover "ROB half full of AXI lines"
   exists s: Subch do rob_axi_held(s) = RobAxiLines endexists;
-
--- Reached where the lag is on
---min cover "port refused for a freed ROB line not yet counted"
---min   exists s: Subch do exists p: Port do rob_freed[s][p] > 0 & !rob_admissible(s, p) endexists endexists;
 
 -- Reached in the min build only, where a half has a shared line
 --min cover "port in the shared part of a half"

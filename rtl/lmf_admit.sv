@@ -63,42 +63,40 @@ module lmf_admit
   localparam int unsigned RobAxiLines = Cfg.coh_en ?
       RobBankLines - int'(Cfg.coh_credits) : RobBankLines;
 
-  typedef logic [NumAxiPorts-1:0][CountWidth-1:0] port_counts_t;
-
   // Pool and ROB state
-  logic         [ PoolEntries-1:0]                  entry_free;
-  class_e                                           entry_class        [  PoolEntries];
-  logic         [  NumClasses-1:0][ CountWidth-1:0] occupancy;
-  logic         [RobBankLines-1:0]                  rob_line_free;
-  port_counts_t                                     rob_port_count;
-  logic         [ NumAxiPorts-1:0][            1:0] rob_port_released;
-  port_counts_t                                     rob_counts_next    [NumAxiPorts+1];
-  logic         [   NumAxiPorts:0][NumAxiPorts-1:0] rob_outcome;
-  logic         [ NumAxiPorts-1:0]                  rob_room_next;
-  logic         [    SumWidth-1:0]                  rob_reserve_sum;
-  logic         [    SumWidth-1:0]                  rob_shared_lines;
-  logic         [ NumAxiPorts-1:0]                  rob_port_room;
+  logic      [ PoolEntries-1:0]                 entry_free;
+  class_e                                       entry_class        [PoolEntries];
+  logic      [  NumClasses-1:0][CountWidth-1:0] occupancy;
+  logic      [RobBankLines-1:0]                 rob_line_free;
+  logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_count;
+  logic      [ NumAxiPorts-1:0][           1:0] rob_port_released;
+  logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_held;
+  logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_excess;
+  logic      [    SumWidth-1:0]                 rob_reserve_sum;
+  logic      [    SumWidth-1:0]                 rob_shared_lines;
+  logic      [    SumWidth-1:0]                 rob_shared_used;
+  logic      [ NumAxiPorts-1:0]                 rob_port_room;
 
   // Admission cycle
-  logic         [  NumClasses-1:0]                  class_allowed;
-  entry_t                                           free_entry;
-  rob_line_t                                        free_rob_line;
-  logic                                             entry_available;
-  logic                                             rob_line_available;
-  logic         [ NumAxiPorts-1:0]                  read_admissible;
-  logic         [ NumAxiPorts-1:0]                  write_admissible;
-  logic         [ NumAxiPorts-1:0]                  read_ready;
-  logic         [ NumAxiPorts-1:0]                  write_ready;
-  logic                                             coh_ready;
-  logic         [ NumAxiPorts-1:0]                  grant_read;
-  logic         [ NumAxiPorts-1:0]                  grant_write;
-  logic                                             commit;
-  line_req_t                                        winner_req;
-  source_t                                          winner_owner;
-  logic                                             merged;
-  logic                                             forwarded;
-  logic                                             take_entry;
-  logic                                             take_rob_line;
+  logic      [  NumClasses-1:0]                 class_allowed;
+  entry_t                                       free_entry;
+  rob_line_t                                    free_rob_line;
+  logic                                         entry_available;
+  logic                                         rob_line_available;
+  logic      [ NumAxiPorts-1:0]                 read_admissible;
+  logic      [ NumAxiPorts-1:0]                 write_admissible;
+  logic      [ NumAxiPorts-1:0]                 read_ready;
+  logic      [ NumAxiPorts-1:0]                 write_ready;
+  logic                                         coh_ready;
+  logic      [ NumAxiPorts-1:0]                 grant_read;
+  logic      [ NumAxiPorts-1:0]                 grant_write;
+  logic                                         commit;
+  line_req_t                                    winner_req;
+  source_t                                      winner_owner;
+  logic                                         merged;
+  logic                                         forwarded;
+  logic                                         take_entry;
+  logic                                         take_rob_line;
 
   // Register the class allowance for the next cycle
   lmf_admit_class u_class (
@@ -163,50 +161,21 @@ module lmf_admit
         SumWidth'(RobAxiLines) - rob_reserve_sum : '0;
   end
 
-  // Apply the reserve, shared part and cap to one set of port counts
-  function automatic logic [NumAxiPorts-1:0] rob_rule(port_counts_t count);
-    logic [NumAxiPorts-1:0] result;
-    logic [   SumWidth-1:0] shared_used;
-    shared_used = '0;
-    for (int port = 0; port < NumAxiPorts; port++) begin
-      if (count[port] > admit_regs.rob_reserve[port]) begin
-        shared_used = shared_used + SumWidth'(count[port] - admit_regs.rob_reserve[port]);
-      end
-    end
-    for (int port = 0; port < NumAxiPorts; port++) begin
-      result[port] = (count[port] < admit_regs.rob_cap[port]) &&
-          ((count[port] < admit_regs.rob_reserve[port]) || (shared_used < rob_shared_lines));
-    end
-    return result;
-  endfunction
-
-  // Evaluate the next cycle's counts with a line taken by each port, and with none
-  // The take of this cycle is the arbitration result, too late for the rule, so every
-  // outcome is evaluated and the pop selects one in front of the room flops.
+  // Apply the reserve, shared part and cap to each port
+  // Lines freed in this cycle already count as free, so a port at its reserve or cap is
+  // admitted in the cycle it frees a line. The frees come from flops in the ROB.
   always_comb begin
-    for (int variant = 0; variant <= NumAxiPorts; variant++) begin
-      for (int port = 0; port < NumAxiPorts; port++) begin
-        rob_counts_next[variant][port] = rob_port_count[port] -
-            CountWidth'(rob_port_released[port]) + CountWidth'(variant == port);
-      end
-      rob_outcome[variant] = rob_rule(rob_counts_next[variant]);
-    end
-  end
-
-  // Select by the port whose read takes a line
-  always_comb begin
-    rob_room_next = rob_outcome[NumAxiPorts];
+    rob_shared_used = '0;
     for (int port = 0; port < NumAxiPorts; port++) begin
-      if (rd_req_pop[port]) rob_room_next = rob_outcome[port];
+      rob_port_held[port] = rob_port_count[port] - CountWidth'(rob_port_released[port]);
+      rob_port_excess[port] = (rob_port_held[port] > admit_regs.rob_reserve[port]) ?
+          rob_port_held[port] - admit_regs.rob_reserve[port] : '0;
+      rob_shared_used = rob_shared_used + SumWidth'(rob_port_excess[port]);
     end
-  end
-
-  // Register the room, refusing every port out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rob_port_room <= '0;
-    end else begin
-      rob_port_room <= rob_room_next;
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rob_port_room[port] = (rob_port_held[port] < admit_regs.rob_cap[port]) &&
+          ((rob_port_held[port] < admit_regs.rob_reserve[port]) ||
+           (rob_shared_used < rob_shared_lines));
     end
   end
 
@@ -344,8 +313,6 @@ module lmf_admit
   int entries_in_use;
   int rob_port_total;
   int rob_lines_in_use;
-  int rob_shared_used;
-  logic [NumAxiPorts-1:0] rob_room_held;
   logic [2*NumAxiPorts:0] pops;
 
   assign pops = {coh_req_pop, rd_req_pop, wr_req_pop};
@@ -357,17 +324,6 @@ module lmf_admit
     for (int port = 0; port < NumAxiPorts; port++) rob_port_total += int'(rob_port_count[port]);
     entries_in_use   = PoolEntries - $countones(entry_free);
     rob_lines_in_use = RobBankLines - $countones(rob_line_free);
-  end
-
-  // Apply the rule to the lines held at the start of the cycle
-  always_comb begin
-    rob_shared_used = 0;
-    for (int port = 0; port < NumAxiPorts; port++) begin
-      if (rob_port_count[port] > admit_regs.rob_reserve[port]) begin
-        rob_shared_used += int'(rob_port_count[port]) - int'(admit_regs.rob_reserve[port]);
-      end
-    end
-    rob_room_held = rob_rule(rob_port_count);
   end
 
   a_one_admission :
@@ -407,23 +363,10 @@ module lmf_admit
     assert property (@(posedge clk) disable iff (!rst_n)
       rob_port_count[port] <= admit_regs.rob_cap[port])
     else $error("subchannel %0d port %0d is above its ROB cap", Subch, port);
-
-    a_rob_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rob_port_room[port] |-> rob_room_held[port])
-    else
-      $error(
-          "subchannel %0d port %0d has ROB room while holding %0d lines (reserve %0d, cap %0d)",
-          Subch,
-          port,
-          rob_port_count[port],
-          admit_regs.rob_reserve[port],
-          admit_regs.rob_cap[port]
-      );
   end
 
   a_rob_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_shared_used <= int'(rob_shared_lines))
+  assert property (@(posedge clk) disable iff (!rst_n) rob_shared_used <= rob_shared_lines)
   else
     $error(
         "subchannel %0d ports use %0d shared ROB lines of %0d",
