@@ -402,7 +402,7 @@ void lmf_model_reset(int64_t cycle) {
     subch_clear(subch);
     memcpy(subch->stale_tag, stale, sizeof(stale));
     subch->stale_count = stale_count;
-    subch->closed = lmf_state.idle_reported && !subch->idle_level;
+    subch->closed = lmf_state.idle_reported;
     subch->be_credits = subch->closed ? 0 : LMF_BE_CREDITS;
 
     // Restart the row shadow closed

@@ -122,9 +122,14 @@ class be_model;
     sampled_cycle = cycle;
   endfunction
 
+  // Report be_idle again at the reset edge, because the model opens the
+  // subchannel only on a report made from the reset on. The level reported at
+  // the edge before can be stale, as a command taken there lowers be_idle only
+  // from the next drive.
   function void enter_reset();
     bit drop;
     block_open = 0;
+    idle_reported = 1'bx;
     epoch++;
     for (int tag = 0; tag < RobLines; tag++) tag_pending[tag] = 0;
     drop = (reset_policy == 2) || (reset_policy == 0 && $urandom_range(1) == 1);
