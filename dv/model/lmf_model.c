@@ -136,9 +136,15 @@ static void line_append(struct req *req) {
   line->tail = req;
 }
 
+// A predecessor can retire within a successor's pick window, so each successor keeps the
+// newest pick cycle of the predecessors that have left its line
 static void line_unlink(struct req *req) {
   struct line *line = req->line;
   if (!line) return;
+  if (lmf_backend_bound(req) && req->picked) {
+    for (struct req *newer = req->line_next; newer; newer = newer->line_next)
+      if (newer->line_prev_pick < req->pick_cycle) newer->line_prev_pick = req->pick_cycle;
+  }
   if (req->line_prev)
     req->line_prev->line_next = req->line_next;
   else

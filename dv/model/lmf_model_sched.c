@@ -93,6 +93,7 @@ int lmf_surely_not_candidate(const struct subch_state *subch, const struct req *
   if (req->admit_cycle + 2 > lookup) return 1;
 
   // Line predecessor not yet released
+  if (req->line_prev_pick + 2 >= lookup) return 1;
   for (const struct req *older = req->line_prev; older; older = older->line_prev)
     if (lmf_backend_bound(older) && (!older->picked || older->pick_cycle + 2 >= lookup)) return 1;
 
@@ -114,6 +115,7 @@ int lmf_surely_not_candidate(const struct subch_state *subch, const struct req *
 int lmf_surely_eligible(const struct subch_state *subch, const struct req *req, uint64_t from,
                         int bank_known_ready) {
   if (req->forwarded || req->nonmod || req->admit_cycle > from) return 0;
+  if (req->line_prev_pick > from) return 0;
   for (const struct req *older = req->line_prev; older; older = older->line_prev)
     if (lmf_backend_bound(older) && (!older->picked || older->pick_cycle > from)) return 0;
   if (req->write) {

@@ -57,6 +57,7 @@ struct req {
   struct line *line;
   struct req *line_prev;
   struct req *line_next;
+  uint64_t line_prev_pick;
 
   uint8_t data[LMF_LINE_BYTES];
   uint64_t mask;
