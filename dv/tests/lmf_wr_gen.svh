@@ -922,6 +922,73 @@ virtual class wr_test_base extends lmf_test;
     env.wait_cycles(300);
   endtask
 
+  // Write one select field of the map in its own byte lane
+  task write_select(lmf_env env, int offset, int lane, int index);
+    csr.write(env, offset, index << (8 * lane), 4'b1 << lane);
+  endtask
+
+  // Swap the subchannel bit with a column bit and rotate bank bits onto row
+  // bits, each step legal, then hash every bank bit from random row bits
+  task new_map(lmf_env env, int remap);
+    int subch = int'(csr.field(csr.value[12'h100], 0, 6));
+    int column = int'(csr.field(csr.value[12'h108], 0, 6));
+    int spare[$];
+    for (int i = 0; i < LineAddrWidth - 3; i++) begin
+      bit used = 0;
+      for (int offset = 12'h100; offset <= 12'h10C; offset += 4) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (int'(csr.field(
+                  csr.value[offset], 8 * lane, 6
+              )) == i && (offset != 12'h10C || lane < 2) && (offset != 12'h104 || lane < 3))
+            used = 1;
+        end
+      end
+      if (!used) spare.push_back(i);
+    end
+    spare.shuffle();
+    write_select(env, 12'h100, 0, spare[0]);
+    write_select(env, 12'h108, 0, subch);
+    write_select(env, 12'h100, 0, column);
+    write_select(env, 12'h100, 2, spare[1]);
+    write_select(env, 12'h104, 1, spare[2]);
+    for (int i = 0; i < 5; i++) csr.write(env, 12'h110 + 4 * i, $urandom & 32'h3ffff);
+    csr.write(env, 12'h104, (remap == 0 ? 17 : 18) << 24, 4'h8);
+  endtask
+
+  // Alpha exponent from -3 to 3
+  function bit [2:0] exponent();
+    int value = $urandom_range(6) - 3;
+    return 3'(value);
+  endfunction
+
+  // Thresholds, classes, limits and weights, all legal for the build
+  task new_limits(lmf_env env);
+    int limit = csr.coh_built ? 14 : 20;
+    csr.write(env, 12'h140, {
+              8'($urandom_range(8, 2)),
+              8'($urandom_range(8, 2)),
+              8'($urandom_range(8, 2)),
+              csr.coh_built ? 8'd16 : 8'($urandom_range(4))
+              });
+    csr.write(env, 12'h144, {5'd0, exponent(), 5'd0, exponent(), 5'd0, exponent(), 5'd0, exponent()
+              });
+    csr.write(env, 12'h148, {
+              8'd0,
+              8'($urandom_range(limit, 4)),
+              8'($urandom_range(limit, 4)),
+              8'($urandom_range(limit, 4))
+              });
+    csr.write(env, 12'h14C, $urandom_range(24, 4));
+    csr.write(env, 12'h150, {8'd0, 8'($urandom_range(15, 1)), 8'($urandom_range(15, 1)), 8'd3});
+    csr.write(env, 12'h160, {
+              8'd0, 8'($urandom_range(12)), 8'($urandom_range(6, 2)), 8'($urandom_range(40, 8))});
+    csr.write(env, 12'h164, {4'd0, 12'($urandom_range(900, 100)), 6'd0, 10'($urandom_range(300, 20))
+              });
+    csr.write(env, 12'h168, {16'd0, 8'($urandom_range(24, 4)), 8'($urandom_range(6, 1))});
+    csr.write(env, 12'h180, {
+              8'd0, 8'($urandom_range(15)), 8'($urandom_range(15)), 8'($urandom_range(15))});
+  endtask
+
   // Compare a probe read with the expected line
   function void compare_line(string what, longint unsigned line, line_data_t seen,
                              line_data_t expected);
