@@ -71,6 +71,7 @@ package lmf_tests_pkg;
   `include "select_data_complete.svh"
   `include "fwd_select_candidate.svh"
   `include "merge_select_candidate.svh"
+  `include "release_soak.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -344,6 +345,10 @@ package lmf_tests_pkg;
       end
       "merge_select_candidate": begin
         merge_select_candidate_test test = new();
+        return test;
+      end
+      "release_soak": begin
+        release_soak_test test = new();
         return test;
       end
       default: return null;
