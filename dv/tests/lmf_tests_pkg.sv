@@ -72,6 +72,7 @@ package lmf_tests_pkg;
   `include "fwd_select_candidate.svh"
   `include "merge_select_candidate.svh"
   `include "release_soak.svh"
+  `include "qos_latency.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -345,6 +346,10 @@ package lmf_tests_pkg;
       end
       "merge_select_candidate": begin
         merge_select_candidate_test test = new();
+        return test;
+      end
+      "qos_latency": begin
+        qos_latency_test test = new();
         return test;
       end
       "release_soak": begin
