@@ -73,6 +73,7 @@ package lmf_tests_pkg;
   `include "merge_select_candidate.svh"
   `include "release_soak.svh"
   `include "qos_latency.svh"
+  `include "csr_zero_reserve.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -350,6 +351,10 @@ package lmf_tests_pkg;
       end
       "qos_latency": begin
         qos_latency_test test = new();
+        return test;
+      end
+      "csr_zero_reserve": begin
+        csr_zero_reserve_test test = new();
         return test;
       end
       "release_soak": begin
