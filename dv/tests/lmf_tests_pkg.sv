@@ -74,6 +74,7 @@ package lmf_tests_pkg;
   `include "release_soak.svh"
   `include "qos_latency.svh"
   `include "csr_zero_reserve.svh"
+  `include "apb_unaligned.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -355,6 +356,10 @@ package lmf_tests_pkg;
       end
       "csr_zero_reserve": begin
         csr_zero_reserve_test test = new();
+        return test;
+      end
+      "apb_unaligned": begin
+        apb_unaligned_test test = new();
         return test;
       end
       "release_soak": begin
