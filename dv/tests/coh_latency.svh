@@ -29,7 +29,7 @@ class coh_latency_test extends coh_test_base;
   endfunction
 
   // Row hits to one bank in each subchannel, as best-effort single-line reads
-  task feed_axi(lmf_env env);
+  virtual task feed_axi(lmf_env env);
     while (feeding) begin
       foreach (env.master[port]) begin
         if (env.master[port].ar_queued < 8) begin

@@ -47,6 +47,7 @@ package lmf_tests_pkg;
   `include "coh_random.svh"
   `include "coh_starve.svh"
   `include "coh_latency.svh"
+  `include "coh_latency_mixed.svh"
   `include "coh_ack_bound.svh"
   `include "coh_pool_full.svh"
   `include "coh_quiesce.svh"
@@ -260,6 +261,10 @@ package lmf_tests_pkg;
       end
       "coh_latency": begin
         coh_latency_test test = new();
+        return test;
+      end
+      "coh_latency_mixed": begin
+        coh_latency_mixed_test test = new();
         return test;
       end
       "coh_ack_bound": begin
