@@ -337,6 +337,15 @@ bank_cap_copy      Port 0 as a copy engine: bank_queue_max     Every read answer
                    data waits for the R data of a read of      cycles of the pass's start; bank_queue_max
                    another row of that bank; bank_queue_max    16 and 4 (ordering cases table)
                    programmed to 16, then to 4
+qos_latency        QOS_TICK 3 and a LIMIT of 8 ticks for one   With the timer the miss is picked from the
+                   class at a time. Ports 0 and 1 keep row     urgent tier, no earlier than 30 cycles
+                   hits of another class queued on one bank;   after its admit event and at most 20
+                   port 2 sends a row miss of the class (BE    cycles after the latest urgency (33
+                   read, RT read, full write), three rounds    cycles); without it the miss waits longer.
+                   with the timer and three without. Then 8    Coherent reads are picked urgent with the
+                   coherent reads behind the hits, three       timer and never without. In the min build
+                   rounds with PRESCALE 0 and LIMIT 1 and      the timer has no effect
+                   three without
 =================  ==========================================  ==========================================
 
 The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row
@@ -488,6 +497,17 @@ err_overflow       On every port an early WLAST, a missing       ERR_ADDR of eac
                    second error while the first is held; two     error and clear after the next capture
                    coherent requests beyond capacity and a
                    coherent read with a return error
+csr_zero_reserve   Under quiesce, ADM_RESERVE written with the   PSLVERR, ADM_RESERVE unchanged, REFUSED
+                   RT reserve, the BE reserve and both at zero,  set with the first refusal captured
+                   as whole words and through single byte        (source 5, address 0x140) and OVERFLOW for
+                   lanes; ERR_STATUS cleared once in between;    the later ones, irq while REFUSED is
+                   then reserves of 1 with real-time and best-   enabled, every read answered with reserves
+                   effort reads, and the reset values restored   of 1
+apb_unaligned      A read and then a write at 13 offsets that    PSLVERR, zero read data, UNMAPPED set with
+                   are not word aligned, in mapped, reserved     ERR_ADDR equal to PADDR, OVERFLOW from the
+                   and unmapped words, each with ERR_STATUS      write, no register changed, irq while
+                   clear; two unaligned writes into protected    UNMAPPED is enabled
+                   words under quiesce
 =================  ============================================  ==========================================
 
 ``csr_errors``, ``err_capture`` and ``err_overflow`` expect the address that
@@ -541,88 +561,93 @@ driven without credits, also with QUIESCE set, next to AXI traffic. The test
 fails if a credit is granted, a response is sent, ``coh_quiesce_req`` rises or
 any ERR_STATUS bit is set, and IDLE must still rise.
 
-================  ===========================================  ==========================================
-Test              Stimulus                                     Checks and measures
-================  ===========================================  ==========================================
-coh_smoke         On each subchannel, four rounds of a         Each request answered exactly once, read
-                  ReadLine, WriteFull, ReadLine, WritePartial  data compared with the expected line in
-                  and ReadLine to one line, one request at a   the test as well as by the model, every
-                  time; a partial write to a fresh line; 24    credit back at the end
-                  mixed requests at once
-coh_random        1,500 coherent requests (40% reads, the      Data of every coherent and AXI read per
-                  rest full and partial writes), 70% of them   byte, every request answered, every entry
-                  in four shared 4 KB pages, with 200 random   picked, every credit back
-                  AXI bursts per port in the same pages,
-                  RREADY and BREADY at 90%
-coh_starve        All three ports keep eight single-line       Worst wait from admission to dispatch per
-                  best-effort reads queued to one row of one   subchannel over 20,000 cycles after 2,000
-                  bank in each subchannel; the home node       of warm-up, printed with the mean; fails
-                  keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
-                  to other rows of that bank; refresh on       coherent picks per subchannel
-coh_latency       The AXI load of ``coh_starve``; the home     Wait of every coherent request from its
-                  node keeps 16 reads outstanding per          admit event to its pick event, warm-up and
-                  subchannel, 4 of them (from queueing to      drain included; fails above 256 cycles or
-                  pick) on other rows of the saturated bank    with fewer than 100 coherent picks per
-                  and the rest on other banks; refresh on;     subchannel. The worst wait on the
-                  20,000 cycles
-                                                               saturated bank and on the others is
-                                                               printed with the count above 256
-coh_ack_bound     For 10,000 cycles the home node sends a      Every cycle in which a WriteAck is owed
-                  request every cycle: ReadLines with 5%       (from its admit event, or from the cycle
-                  WriteFulls and 1% WriteFulls beyond          after arrival beyond capacity) followed by
-                  capacity. Read latency 4 to 8 cycles, bank   a WriteAck within 11 cycles. The worst
-                  busy 1 cycle, credit delay 1 to 2            gap, the worst owed time and the share of
-                                                               cycles with read data are printed
-coh_pool_full     Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
-                  and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
-                  1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
-                  IDs fill the pool; then 16 mixed coherent    all answered once the credits return
-                  requests to that subchannel; four rounds
-                  alternating subchannels
-coh_quiesce       QUIESCE with an idle home node holding 32    IDLE within 64 cycles of the later of the
-                  credits, after drained traffic, and four     QUIESCE write and the last pick, coherent
-                  times while a stream of coherent requests    response, R or B beat; IDLE never high
-                  is in flight and credits are unspent         with a coherent request outstanding; no
-                  (subchannel 0 returns reads after 200 to     credit granted while ``coh_quiesce_req``
-                  400 cycles); a protected write under         is high; 16 credits per subchannel
-                  quiesce                                      granted within 64 cycles of the clear
-coh_errors        A ReadLine, WriteFull and WritePartial       Request dropped and never admitted;
-                  without a credit once the 16 credits of a    COH_CREDIT and COH_DECODE set, ERR_INFO
-                  subchannel are held by slow reads; a         source 3 with the kind of the first error,
-                  ReadLine, WriteFull and WritePartial         ERR_ADDR its line, OVERFLOW for the later
-                  beyond capacity on each subchannel, twice;   ones; error responses without
-                  IRQ_ENABLE changed between them              admission and every credit back; ``irq``
-                                                               follows ERR_STATUS and IRQ_ENABLE
-coh_reset         Four resets of 1 to 12 cycles, 60 to 400     No old response delivered, no credit kept
-                  cycles into a stream of 40 coherent          over the reset, a request in the first
-                  requests and AXI traffic; read latency 20    cycle after the first grant, traffic after
-                  to 150 cycles; four requests queued for      the reset answered and every credit back
-                  the reopening
-coh_ack_gaps      The home node sends whenever it holds a      The WriteAck bound of the interface
-                  credit, 2% WriteFull and the rest ReadLine   specification in every cycle; at least
-                  to random lines, for 12,000 cycles; read     200 WriteAcks and 1,000 cycles of ReadData
-                  latency 4 to 6 cycles                        while a WriteAck is owed
-coh_credit_exact  Rank 0 of subchannel 0 in refresh for 300    The model's check that no grant leaves
-                  cycles; 10 WriteFulls to it, all             more than 16 credits per subchannel at
-                  acknowledged, then 48 WriteFulls to rank 1   the home node; every request answered and
-                  of subchannel 0 while ReadLines to           every credit back; at least 8 writes
-                  subchannel 1 keep ReadData on the response   dispatched before their WriteAck and 8
-                  channel (read latency 2 to 4 cycles);        acknowledged before their dispatch
-                  three rounds
-coh_err_quiesce   16 requests per subchannel beyond capacity   IDLE within 11 cycles per write beyond
-                  (WriteFull and WritePartial, one in four a   capacity plus 64 of the QUIESCE write;
-                  ReadLine within capacity in odd rounds);     IDLE never high with a coherent request
-                  QUIESCE 0 to 24 cycles after they are        outstanding; one error WriteAck per
-                  queued; six rounds                           write; at least one QUIESCE with a
-                                                               request outstanding
-coh_stray_return  On each subchannel, 16 reads held by the     No credit granted while the 16 reads
-                  back end use up every credit, then the home  wait, the home node never granted more
-                  node returns one and then three credits it   than its 16, every credit back after the
-                  does not hold; 40 mixed requests after       reads; the traffic after answered
-coh_absent        Min build only: 16 rounds of coherent        Every coherent output, the response
-                  requests without credits next to AXI         payload included, zero at every edge
-                  traffic, then QUIESCE                        after the first reset
-================  ===========================================  ==========================================
+=================  ===========================================  ==========================================
+Test               Stimulus                                     Checks and measures
+=================  ===========================================  ==========================================
+coh_smoke          On each subchannel, four rounds of a         Each request answered exactly once, read
+                   ReadLine, WriteFull, ReadLine, WritePartial  data compared with the expected line in
+                   and ReadLine to one line, one request at a   the test as well as by the model, every
+                   time; a partial write to a fresh line; 24    credit back at the end
+                   mixed requests at once
+coh_random         1,500 coherent requests (40% reads, the      Data of every coherent and AXI read per
+                   rest full and partial writes), 70% of them   byte, every request answered, every entry
+                   in four shared 4 KB pages, with 200 random   picked, every credit back
+                   AXI bursts per port in the same pages,
+                   RREADY and BREADY at 90%
+coh_starve         All three ports keep eight single-line       Worst wait from admission to dispatch per
+                   best-effort reads queued to one row of one   subchannel over 20,000 cycles after 2,000
+                   bank in each subchannel; the home node       of warm-up, printed with the mean; fails
+                   keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
+                   to other rows of that bank; refresh on       coherent picks per subchannel
+coh_latency        The AXI load of ``coh_starve``; the home     Wait of every coherent request from its
+                   node keeps 16 reads outstanding per          admit event to its pick event, warm-up and
+                   subchannel, 4 of them (from queueing to      drain included; fails above 256 cycles or
+                   pick) on other rows of the saturated bank    with fewer than 100 coherent picks per
+                   and the rest on other banks; refresh on;     subchannel. The worst wait on the
+                   20,000 cycles
+                                                                saturated bank and on the others is
+                                                                printed with the count above 256
+coh_latency_mixed  As coh_latency, but the AXI ports send       As coh_latency, and also fails above the
+                   single-line reads and full-line writes in    specification's bound of 284 cycles for 8
+                   turn to the open row of the saturated bank   AXI entries in the bank, or when the bank
+                                                                never held 4 AXI reads and 4 AXI writes at
+                                                                once
+coh_ack_bound      For 10,000 cycles the home node sends a      Every cycle in which a WriteAck is owed
+                   request every cycle: ReadLines with 5%       (from its admit event, or from the cycle
+                   WriteFulls and 1% WriteFulls beyond          after arrival beyond capacity) followed by
+                   capacity. Read latency 4 to 8 cycles, bank   a WriteAck within 11 cycles. The worst
+                   busy 1 cycle, credit delay 1 to 2            gap, the worst owed time and the share of
+                                                                cycles with read data are printed
+coh_pool_full      Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
+                   and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
+                   1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
+                   IDs fill the pool; then 16 mixed coherent    all answered once the credits return
+                   requests to that subchannel; four rounds
+                   alternating subchannels
+coh_quiesce        QUIESCE with an idle home node holding 32    IDLE within 64 cycles of the later of the
+                   credits, after drained traffic, and four     QUIESCE write and the last pick, coherent
+                   times while a stream of coherent requests    response, R or B beat; IDLE never high
+                   is in flight and credits are unspent         with a coherent request outstanding; no
+                   (subchannel 0 returns reads after 200 to     credit granted while ``coh_quiesce_req``
+                   400 cycles); a protected write under         is high; 16 credits per subchannel
+                   quiesce                                      granted within 64 cycles of the clear
+coh_errors         A ReadLine, WriteFull and WritePartial       Request dropped and never admitted;
+                   without a credit once the 16 credits of a    COH_CREDIT and COH_DECODE set, ERR_INFO
+                   subchannel are held by slow reads; a         source 3 with the kind of the first error,
+                   ReadLine, WriteFull and WritePartial         ERR_ADDR its line, OVERFLOW for the later
+                   beyond capacity on each subchannel, twice;   ones; error responses without
+                   IRQ_ENABLE changed between them              admission and every credit back; ``irq``
+                                                                follows ERR_STATUS and IRQ_ENABLE
+coh_reset          Four resets of 1 to 12 cycles, 60 to 400     No old response delivered, no credit kept
+                   cycles into a stream of 40 coherent          over the reset, a request in the first
+                   requests and AXI traffic; read latency 20    cycle after the first grant, traffic after
+                   to 150 cycles; four requests queued for      the reset answered and every credit back
+                   the reopening
+coh_ack_gaps       The home node sends whenever it holds a      The WriteAck bound of the interface
+                   credit, 2% WriteFull and the rest ReadLine   specification in every cycle; at least
+                   to random lines, for 12,000 cycles; read     200 WriteAcks and 1,000 cycles of ReadData
+                   latency 4 to 6 cycles                        while a WriteAck is owed
+coh_credit_exact   Rank 0 of subchannel 0 in refresh for 300    The model's check that no grant leaves
+                   cycles; 10 WriteFulls to it, all             more than 16 credits per subchannel at
+                   acknowledged, then 48 WriteFulls to rank 1   the home node; every request answered and
+                   of subchannel 0 while ReadLines to           every credit back; at least 8 writes
+                   subchannel 1 keep ReadData on the response   dispatched before their WriteAck and 8
+                   channel (read latency 2 to 4 cycles);        acknowledged before their dispatch
+                   three rounds
+coh_err_quiesce    16 requests per subchannel beyond capacity   IDLE within 11 cycles per write beyond
+                   (WriteFull and WritePartial, one in four a   capacity plus 64 of the QUIESCE write;
+                   ReadLine within capacity in odd rounds);     IDLE never high with a coherent request
+                   QUIESCE 0 to 24 cycles after they are        outstanding; one error WriteAck per
+                   queued; six rounds                           write; at least one QUIESCE with a
+                                                                request outstanding
+coh_stray_return   On each subchannel, 16 reads held by the     No credit granted while the 16 reads
+                   back end use up every credit, then the home  wait, the home node never granted more
+                   node returns one and then three credits it   than its 16, every credit back after the
+                   does not hold; 40 mixed requests after       reads; the traffic after answered
+coh_absent         Min build only: 16 rounds of coherent        Every coherent output, the response
+                   requests without credits next to AXI         payload included, zero at every edge
+                   traffic, then QUIESCE                        after the first reset
+=================  ===========================================  ==========================================
 
 ``coh_starve`` and ``coh_latency`` set a refresh period of 1,400 cycles and a
 blackout of 120 cycles, which is DDR5 refresh (3.9 us, about 300 ns) at 360 MHz
@@ -745,6 +770,41 @@ dt_sweep    min      2          Peak equal to the bound for every k
 row_hits    default  1, 3, 4    97.4%, 97.9% and 97.9% of the FR-FCFS count
 row_hits    min      2, 5       98.9% and 99.0% of the FR-FCFS count
 ==========  =======  =========  =================================================
+
+Soak
+----
+
+``release_soak`` runs everything a user can do at once, in eight phases of 360
+bursts per AXI port, and counts every admitted line request. Each phase draws
+its own port and back-end settings, and between phases the test sets QUIESCE
+in mid-traffic, waits for IDLE and reprograms every protected group with
+random legal values. It prints the programmed registers after each
+reprogramming, so that you can rerun a failing phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Stimulus
+     - Checks and measures
+   * - release_soak
+     - INCR and WRAP bursts of every SIZE with 3% FIXED, reads and writes from
+       all three ports with IDs drawn from 2 to 32 values, 30 to 80% of them
+       in one to four shared 4 KB pages, and same-line write and read pairs
+       on two ports in one cycle. In the default build the home node sends
+       coherent reads and writes to the same pages whenever it holds a credit.
+       Per phase: RREADY and BREADY at 15 to 100%, W gaps, read latency 2 to
+       150 cycles, back-end credits held back 20 to 120 cycles in one phase
+       of four, 2% return errors in half the phases. Refresh every 1,400
+       cycles for 120. The map, hash masks and row width, class reserves and
+       exponents, ROB reserves and caps, bank cap, weights, watermarks,
+       timeouts, bank gap, starvation threshold, real-time levels, token
+       buckets and latency timers are reprogrammed under quiesce after every
+       phase. One reset of 1 to 12 cycles in mid-traffic
+     - Every response checked by the model, every burst and coherent request
+       answered, every entry picked and every credit back within the cycle
+       budget. Fails below 20,000 admitted line requests
 
 Formal proofs
 -------------
@@ -882,9 +942,10 @@ min      1018 of 1021 (99.7%)  462 of 482 (95.9%)   55 of 61
 
 The six points that the min build misses are the coherent bins and the
 coherent tier, which that build leaves out. Among the branches not taken in
-either build are the countdown and expiry of the QoS latency timers (no test
-runs traffic with a nonzero ``QOS_LATENCY``), the refusal of a zero RT or BE
-reserve, and the capture of an APB access at an unaligned offset.
+either build are the countdown and expiry of the QoS latency timers, the
+refusal of a zero RT or BE reserve, and the capture of an APB access at an
+unaligned offset. The tests ``qos_latency``, ``csr_zero_reserve`` and
+``apb_unaligned`` were added for them after this run.
 
 Compiling the C++ of the coverage builds is most of the cost, about 6
 processor-minutes per build, while the runs take about 3 processor-minutes in
