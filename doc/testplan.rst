@@ -701,18 +701,6 @@ row_hits    Each port streams 2,048 sequential            Back-end commands that
             bank 0 and differ in row only, so the         count of the trace served in arrival order is
             streams meet in the same banks. Read latency  printed beside them
             10 to 40
-row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
-            single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
-            region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
-            bank 0 and differ in row only, so the         count of the trace served in arrival order is
-            streams meet in the same banks. Read latency  printed beside them
-            10 to 40
-row_hits    Each port streams 2,048 sequential            Back-end commands that hit the open row of
-            single-line reads (IDs 0 to 15) from its own  their bank, which must be at least 90% of the
-            region. The regions start at column 0 of      greedy FR-FCFS count of the same trace. The
-            bank 0 and differ in row only, so the         count of the trace served in arrival order is
-            streams meet in the same banks. Read latency  printed beside them
-            10 to 40
 ==========  ============================================  ==============================================
 
 The credit delay of ``dt_sweep`` holds picks to about 0.4 per cycle, so the
@@ -816,6 +804,7 @@ proof. The same properties are concurrent assertions in the simulation suite
 at the shipped size. The harnesses, their assumptions and the starvation bound
 are described in Formal proofs, the guide beside the harnesses in ``dv/formal``.
 
+======================  ==========================================  ======================
 Unit (size)             Property                                    Result
 ======================  ==========================================  ======================
 Age matrix (8)          Strict total order over the valid           Proved, k-induction
@@ -832,6 +821,7 @@ Hazard CAM (8)          One tail per line, a tail for every line    Proved, k-in
                         with a valid entry, under the registered
                         pick
 ======================  ==========================================  ======================
+
 Coverage
 --------
 
