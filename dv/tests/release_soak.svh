@@ -215,9 +215,11 @@ class release_soak_test extends coh_test_base;
     $display("[%0d] %s: block open again", env.cycle(), name);
   endtask
 
-  // Both builds run the soak; the min build without the home node
+  // Both builds run the soak. The min build has no home node, so its ports
+  // send more bursts to reach the same line count.
   virtual task body(lmf_env env);
     home = env.home;
+    if (!csr.coh_built) bursts_per_phase = 480;
     coh_body(env);
   endtask
 
