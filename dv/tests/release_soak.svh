@@ -3,8 +3,9 @@
 class release_soak_test extends coh_test_base;
   int phases = 8;
   bit feeding;
-  int bursts_per_phase = 360;
+  int bursts_per_phase = 300;
   int fixed_percent = 3;
+  int beyond_percent = 5;
   int pair_percent = 8;
   longint unsigned line_target = 20000;
   int reset_phase;
@@ -57,6 +58,12 @@ class release_soak_test extends coh_test_base;
     gen.wrap_percent = $urandom_range(50, 10);
     gen.narrow_percent = $urandom_range(60, 20);
     gen.make_hot_pages($urandom_range(4, 1));
+    foreach (gen.hot_pages[i]) begin
+      repeat (8) begin
+        if (!env.line_ref.is_beyond(line_addr_t'(gen.hot_pages[i] << 6))) break;
+        gen.hot_pages[i] = gen.random_line() >> 6;
+      end
+    end
     gen.hot_percent = $urandom_range(80, 30);
     if (csr.coh_built) home.send_gap_percent = ($urandom_range(2) == 0) ? 20 : 0;
     $display(
@@ -65,6 +72,18 @@ class release_soak_test extends coh_test_base;
         env.master[2].rready_percent, env.master[0].bready_percent, env.master[1].bready_percent,
         env.master[2].bready_percent, gen.id_max, stall ? "stalling credits" : "at full rate",
         env.backend[0].latency_min, env.backend[0].latency_max, error_percent);
+  endfunction
+
+  // A random burst, redrawn a few times while it starts beyond capacity. A map
+  // with fewer row bits puts up to half of the random lines beyond capacity,
+  // and those requests take no entry.
+  function axi_burst draw_burst(lmf_env env, bit write);
+    axi_burst b;
+    repeat (4) begin
+      b = write ? gen.random_write() : gen.hot_read();
+      if (!env.line_ref.is_beyond(b.beat_line(0)) || $urandom_range(99) < beyond_percent) break;
+    end
+    return b;
   endfunction
 
   // A burst of a form the block answers with SLVERR
@@ -112,9 +131,9 @@ class release_soak_test extends coh_test_base;
           else env.master[port].read(fixed_burst(0));
           fixed_sent++;
         end else if ($urandom_range(1) == 0) begin
-          env.master[port].write(gen.random_write());
+          env.master[port].write(draw_burst(env, 1));
         end else begin
-          env.master[port].read(gen.hot_read());
+          env.master[port].read(draw_burst(env, 0));
         end
         issued[port]++;
       end
@@ -219,7 +238,7 @@ class release_soak_test extends coh_test_base;
   // send more bursts to reach the same line count.
   virtual task body(lmf_env env);
     home = env.home;
-    if (!csr.coh_built) bursts_per_phase = 480;
+    if (!csr.coh_built) bursts_per_phase = 420;
     coh_body(env);
   endtask
 
