@@ -794,6 +794,26 @@ reprogramming, so that you can rerun a failing phase.
        answered, every entry picked and every credit back within the cycle
        budget. Fails below 20,000 admitted line requests
 
+Each seed takes about 70 to 110 s of processor time. The runs of the suite
+gave the figures below. The two failing default seeds are known issues of the
+scheduler (a row-hit mask that outlasts an urgent pick when ``BANK_GAP`` is 1)
+and of the coherent credit unit (an assertion on a tag reused after its
+WriteAck), which the README lists.
+
+=======  ====  =============  ==============================================
+Build    Seed  Line requests  Result
+=======  ====  =============  ==============================================
+default  1     35,952         Fails: pick out of tier order at cycle 21347,
+                              tag assertion at cycle 14956
+default  4     35,669         Passes
+default  5     30,806         Passes
+default  6     27,699         Fails: picks out of tier order at cycles 37905
+                              and 38254
+min      1     24,130         Passes
+min      3     28,027         Passes
+min      4     22,125         Passes
+=======  ====  =============  ==============================================
+
 Formal proofs
 -------------
 

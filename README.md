@@ -83,6 +83,7 @@ unless stated.
 | Idle latency, AW with data to dispatch | at most 6 cycles | 6 cycles | `make test TEST=wr_idle_latency` |
 | Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.987 and 0.976 (seed 1), 0.973 and 0.984 (seed 2); 0.970 or more on both subchannels for 8 of the 11 seeds of each build; missed on seeds 5, 6 and 8 (0.962 to 0.969), see Known issues | `make test TEST=dispatch_rate SEED=n` |
 | Coherent wait, admission to dispatch, AXI ports saturating one bank with row hits | at most 256 cycles | 230 to 237 cycles on seeds 1 to 5, with 4 of the 16 coherent reads per subchannel on the saturated bank; 424 cycles with all 16 there (`coh_starve`, see Known issues) | `make test TEST=coh_latency SEED=n` |
+| Coherent wait, AXI ports saturating one bank with row-hit reads and writes | at most 256 cycles (the specification's bound for this case is 284) | 244, 258, 257, 258 and 269 cycles on seeds 1 to 5, with 4 AXI reads and 4 AXI writes in the bank at once in every run (see Known issues) | `make test TEST=coh_latency_mixed SEED=n` |
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
 | Row hits against greedy FR-FCFS | at least 90% | 95.5% (both builds) | `make test TEST=row_hits` |
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.990 lines per cycle | `make unit` |
@@ -118,7 +119,9 @@ Each failing test below stays in the suite and is marked `known` in
   The bound of the interface specification (Scheduling, Coherent wait) also
   assumes that the saturated bank holds AXI reads or AXI writes, not both:
   with both, up to 8 AXI entries can be ahead of a coherent request and the
-  worked bound is 284 cycles. No test measures that case.
+  worked bound is 284 cycles. `coh_latency_mixed` measures that case and
+  stays within 284 cycles, but misses 256 on seeds 2 to 5 (258, 257, 258 and
+  269 cycles), which are marked known.
 - Timing is not signed off. The synthesis estimate meets 2.78 ns (+67 ps
   default, +40 ps min), but the netlist before repair misses by 396.9 ps
   (default) and 296.4 ps (min). The failing paths are logic depth in the ROB's
@@ -141,9 +144,23 @@ Each failing test below stays in the suite and is marked `known` in
   address while the RAM write is off, which the equivalence check compares at
   the macro's pins) and M12 (`order_tail` left set on a pick, where the check
   gave no answer in 2,400 s).
-- Coverage misses the countdown and expiry of the QoS latency timers (no test
-  runs with a nonzero `QOS_LATENCY`), the refusal of a zero RT or BE reserve
-  and an APB access at an unaligned offset.
+- The coverage figures come from a run before `qos_latency`,
+  `csr_zero_reserve` and `apb_unaligned` were added. These tests run the QoS
+  latency timers, the refusal of a zero RT or BE reserve and APB accesses at
+  unaligned offsets, which that run did not reach, and `make coverage` has not
+  been run with them.
+- The scheduler picks out of tier order in the cycles after an urgent pick
+  when `BANK_GAP` is 1. The row hits of the urgent entry's bank stay masked
+  after its pick, so a younger row miss (coherent, or an AXI entry of the rest
+  tier) is picked ahead of an older eligible row hit, coherent entries
+  included. Every case seen was in a phase with a bank gap of 1, and only
+  order and latency suffer; no data error or hang was seen. `quiesce_remap`
+  seed 102 and `release_soak` seeds 1 and 6 (default build) are marked known.
+- The coherent credit unit's assertion `a_tag_reused` fails when the home node
+  reuses the tag of an acknowledged write that the block has not yet
+  dispatched, which the interface specification allows (`release_soak` seed 1,
+  default build, cycle 14956). The credit count stayed right in that run, but
+  the failing assertion ends the simulation with an error.
 - The RAM wrapper's flop branch, for arrays too small for the register-file
   macros, is not used by either build.
 - The review of the ROB reserves and the class allowance reported five faults
