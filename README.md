@@ -150,15 +150,15 @@ Each failing test below stays in the suite and is marked `known` in
   unaligned offsets, which that run did not reach, and `make coverage` has not
   been run with them.
 - The scheduler picks out of tier order in the cycles after an urgent pick
-  when `BANK_GAP` is 1. The row hits of the urgent entry's bank stay masked
-  after its pick, so a younger row miss (coherent, or an AXI entry of the rest
+  when `BANK_GAP` is 1. The row hits of the urgent entry's bank seem to stay
+  masked for about two cycles after its pick, so a younger row miss (coherent, or an AXI entry of the rest
   tier) is picked ahead of an older eligible row hit, coherent entries
   included. Every case seen was in a phase with a bank gap of 1, and only
   order and latency suffer; no data error or hang was seen. `quiesce_remap`
   seed 102 and `release_soak` seeds 1 and 6 (default build) are marked known.
 - The coherent credit unit's assertion `a_tag_reused` fails when the home node
-  reuses the tag of an acknowledged write that the block has not yet
-  dispatched, which the interface specification allows (`release_soak` seed 1,
+  reuses the tag of an acknowledged write, most likely one that the block has
+  not yet dispatched, which the interface specification allows (`release_soak` seed 1,
   default build, cycle 14956). The credit count stayed right in that run, but
   the failing assertion ends the simulation with an error.
 - The RAM wrapper's flop branch, for arrays too small for the register-file
