@@ -795,9 +795,9 @@ reprogramming, so that you can rerun a failing phase.
        budget. Fails below 20,000 admitted line requests
 
 Each seed takes about 70 to 110 s of processor time. The runs of the suite
-gave the figures below. The two failing default seeds are known issues of the
-scheduler (a row-hit mask that outlasts an urgent pick when ``BANK_GAP`` is 1)
-and of the coherent credit unit (an assertion on a tag reused after its
+gave the figures below. The three failing default seeds show known issues of
+the scheduler (a row-hit mask that outlasts an urgent pick when ``BANK_GAP`` is
+1) and of the coherent credit unit (an assertion on a tag reused after its
 WriteAck), which the README lists.
 
 =======  ====  =============  ==============================================
@@ -809,9 +809,13 @@ default  4     35,669         Passes
 default  5     30,806         Passes
 default  6     27,699         Fails: picks out of tier order at cycles 37905
                               and 38254
+default  7     26,412         Fails: pick out of tier order at cycle 17059
+default  8     20,017         Passes
 min      1     24,130         Passes
 min      3     28,027         Passes
 min      4     22,125         Passes
+min      5     25,849         Passes
+min      6     22,657         Passes
 =======  ====  =============  ==============================================
 
 Formal proofs
