@@ -49,6 +49,7 @@ package lmf_tests_pkg;
   `include "coh_random.svh"
   `include "coh_starve.svh"
   `include "coh_latency.svh"
+  `include "coh_latency_mixed.svh"
   `include "coh_ack_bound.svh"
   `include "coh_pool_full.svh"
   `include "coh_quiesce.svh"
@@ -73,6 +74,10 @@ package lmf_tests_pkg;
   `include "select_data_complete.svh"
   `include "fwd_select_candidate.svh"
   `include "merge_select_candidate.svh"
+  `include "release_soak.svh"
+  `include "qos_latency.svh"
+  `include "csr_zero_reserve.svh"
+  `include "apb_unaligned.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -268,6 +273,10 @@ package lmf_tests_pkg;
         coh_latency_test test = new();
         return test;
       end
+      "coh_latency_mixed": begin
+        coh_latency_mixed_test test = new();
+        return test;
+      end
       "coh_ack_bound": begin
         coh_ack_bound_test test = new();
         return test;
@@ -354,6 +363,22 @@ package lmf_tests_pkg;
       end
       "merge_select_candidate": begin
         merge_select_candidate_test test = new();
+        return test;
+      end
+      "qos_latency": begin
+        qos_latency_test test = new();
+        return test;
+      end
+      "csr_zero_reserve": begin
+        csr_zero_reserve_test test = new();
+        return test;
+      end
+      "apb_unaligned": begin
+        apb_unaligned_test test = new();
+        return test;
+      end
+      "release_soak": begin
+        release_soak_test test = new();
         return test;
       end
       default: return null;
