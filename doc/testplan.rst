@@ -541,88 +541,92 @@ driven without credits, also with QUIESCE set, next to AXI traffic. The test
 fails if a credit is granted, a response is sent, ``coh_quiesce_req`` rises or
 any ERR_STATUS bit is set, and IDLE must still rise.
 
-================  ===========================================  ==========================================
-Test              Stimulus                                     Checks and measures
-================  ===========================================  ==========================================
-coh_smoke         On each subchannel, four rounds of a         Each request answered exactly once, read
-                  ReadLine, WriteFull, ReadLine, WritePartial  data compared with the expected line in
-                  and ReadLine to one line, one request at a   the test as well as by the model, every
-                  time; a partial write to a fresh line; 24    credit back at the end
-                  mixed requests at once
-coh_random        1,500 coherent requests (40% reads, the      Data of every coherent and AXI read per
-                  rest full and partial writes), 70% of them   byte, every request answered, every entry
-                  in four shared 4 KB pages, with 200 random   picked, every credit back
-                  AXI bursts per port in the same pages,
-                  RREADY and BREADY at 90%
-coh_starve        All three ports keep eight single-line       Worst wait from admission to dispatch per
-                  best-effort reads queued to one row of one   subchannel over 20,000 cycles after 2,000
-                  bank in each subchannel; the home node       of warm-up, printed with the mean; fails
-                  keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
-                  to other rows of that bank; refresh on       coherent picks per subchannel
-coh_latency       The AXI load of ``coh_starve``; the home     Wait of every coherent request from its
-                  node keeps 16 reads outstanding per          admit event to its pick event, warm-up and
-                  subchannel, 4 of them (from queueing to      drain included; fails above 256 cycles or
-                  pick) on other rows of the saturated bank    with fewer than 100 coherent picks per
-                  and the rest on other banks; refresh on;     subchannel. The worst wait on the
-                  20,000 cycles
-                                                               saturated bank and on the others is
-                                                               printed with the count above 256
-coh_ack_bound     For 10,000 cycles the home node sends a      Every cycle in which a WriteAck is owed
-                  request every cycle: ReadLines with 5%       (from its admit event, or from the cycle
-                  WriteFulls and 1% WriteFulls beyond          after arrival beyond capacity) followed by
-                  capacity. Read latency 4 to 8 cycles, bank   a WriteAck within 11 cycles. The worst
-                  busy 1 cycle, credit delay 1 to 2            gap, the worst owed time and the share of
-                                                               cycles with read data are printed
-coh_pool_full     Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
-                  and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
-                  1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
-                  IDs fill the pool; then 16 mixed coherent    all answered once the credits return
-                  requests to that subchannel; four rounds
-                  alternating subchannels
-coh_quiesce       QUIESCE with an idle home node holding 32    IDLE within 64 cycles of the later of the
-                  credits, after drained traffic, and four     QUIESCE write and the last pick, coherent
-                  times while a stream of coherent requests    response, R or B beat; IDLE never high
-                  is in flight and credits are unspent         with a coherent request outstanding; no
-                  (subchannel 0 returns reads after 200 to     credit granted while ``coh_quiesce_req``
-                  400 cycles); a protected write under         is high; 16 credits per subchannel
-                  quiesce                                      granted within 64 cycles of the clear
-coh_errors        A ReadLine, WriteFull and WritePartial       Request dropped and never admitted;
-                  without a credit once the 16 credits of a    COH_CREDIT and COH_DECODE set, ERR_INFO
-                  subchannel are held by slow reads; a         source 3 with the kind of the first error,
-                  ReadLine, WriteFull and WritePartial         ERR_ADDR its line, OVERFLOW for the later
-                  beyond capacity on each subchannel, twice;   ones; error responses without
-                  IRQ_ENABLE changed between them              admission and every credit back; ``irq``
-                                                               follows ERR_STATUS and IRQ_ENABLE
-coh_reset         Four resets of 1 to 12 cycles, 60 to 400     No old response delivered, no credit kept
-                  cycles into a stream of 40 coherent          over the reset, a request in the first
-                  requests and AXI traffic; read latency 20    cycle after the first grant, traffic after
-                  to 150 cycles; four requests queued for      the reset answered and every credit back
-                  the reopening
-coh_ack_gaps      The home node sends whenever it holds a      The WriteAck bound of the interface
-                  credit, 2% WriteFull and the rest ReadLine   specification in every cycle; at least
-                  to random lines, for 12,000 cycles; read     200 WriteAcks and 1,000 cycles of ReadData
-                  latency 4 to 6 cycles                        while a WriteAck is owed
-coh_credit_exact  Rank 0 of subchannel 0 in refresh for 300    The model's check that no grant leaves
-                  cycles; 10 WriteFulls to it, all             more than 16 credits per subchannel at
-                  acknowledged, then 48 WriteFulls to rank 1   the home node; every request answered and
-                  of subchannel 0 while ReadLines to           every credit back; at least 8 writes
-                  subchannel 1 keep ReadData on the response   dispatched before their WriteAck and 8
-                  channel (read latency 2 to 4 cycles);        acknowledged before their dispatch
-                  three rounds
-coh_err_quiesce   16 requests per subchannel beyond capacity   IDLE within 11 cycles per write beyond
-                  (WriteFull and WritePartial, one in four a   capacity plus 64 of the QUIESCE write;
-                  ReadLine within capacity in odd rounds);     IDLE never high with a coherent request
-                  QUIESCE 0 to 24 cycles after they are        outstanding; one error WriteAck per
-                  queued; six rounds                           write; at least one QUIESCE with a
-                                                               request outstanding
-coh_stray_return  On each subchannel, 16 reads held by the     No credit granted while the 16 reads
-                  back end use up every credit, then the home  wait, the home node never granted more
-                  node returns one and then three credits it   than its 16, every credit back after the
-                  does not hold; 40 mixed requests after       reads; the traffic after answered
-coh_absent        Min build only: 16 rounds of coherent        Every coherent output, the response
-                  requests without credits next to AXI         payload included, zero at every edge
-                  traffic, then QUIESCE                        after the first reset
-================  ===========================================  ==========================================
+==================  ===========================================  ==========================================
+Test                Stimulus                                     Checks and measures
+==================  ===========================================  ==========================================
+coh_smoke           On each subchannel, four rounds of a         Each request answered exactly once, read
+                    ReadLine, WriteFull, ReadLine, WritePartial  data compared with the expected line in
+                    and ReadLine to one line, one request at a   the test as well as by the model, every
+                    time; a partial write to a fresh line; 24    credit back at the end
+                    mixed requests at once
+coh_random          1,500 coherent requests (40% reads, the      Data of every coherent and AXI read per
+                    rest full and partial writes), 70% of them   byte, every request answered, every entry
+                    in four shared 4 KB pages, with 200 random   picked, every credit back
+                    AXI bursts per port in the same pages,
+                    RREADY and BREADY at 90%
+coh_starve          All three ports keep eight single-line       Worst wait from admission to dispatch per
+                    best-effort reads queued to one row of one   subchannel over 20,000 cycles after 2,000
+                    bank in each subchannel; the home node       of warm-up, printed with the mean; fails
+                    keeps 16 reads outstanding per subchannel    above 256 cycles or with fewer than 100
+                    to other rows of that bank; refresh on       coherent picks per subchannel
+coh_latency         The AXI load of ``coh_starve``; the home     Wait of every coherent request from its
+                    node keeps 16 reads outstanding per          admit event to its pick event, warm-up and
+                    subchannel, 4 of them (from queueing to      drain included; fails above 256 cycles or
+                    pick) on other rows of the saturated bank    with fewer than 100 coherent picks per
+                    and the rest on other banks; refresh on;     subchannel. The worst wait on the
+                    20,000 cycles
+                                                                 saturated bank and on the others is
+                                                                 printed with the count above 256
+coh_latency_writes  The load of ``coh_latency``, and each port   As ``coh_latency``. The bound of the
+                    also keeps eight single-line full writes     interface specification for a bank that
+                    queued to the saturated row, so the bank     holds AXI reads and writes is 292 cycles,
+                    holds AXI reads and writes                   so a wait above 256 cycles can occur
+coh_ack_bound       For 10,000 cycles the home node sends a      Every cycle in which a WriteAck is owed
+                    request every cycle: ReadLines with 5%       (from its admit event, or from the cycle
+                    WriteFulls and 1% WriteFulls beyond          after arrival beyond capacity) followed by
+                    capacity. Read latency 4 to 8 cycles, bank   a WriteAck within 11 cycles. The worst
+                    busy 1 cycle, credit delay 1 to 2            gap, the worst owed time and the share of
+                                                                 cycles with read data are printed
+coh_pool_full       Reserves set to 16 coherent, 1 real-time     OCC shows 47 best-effort entries before
+                    and 47 best-effort; credits held for         and 16 coherent after; each coherent admit
+                    1,500 cycles so that 72 reads with distinct  event at most 4 cycles after arrival;
+                    IDs fill the pool; then 16 mixed coherent    all answered once the credits return
+                    requests to that subchannel; four rounds
+                    alternating subchannels
+coh_quiesce         QUIESCE with an idle home node holding 32    IDLE within 64 cycles of the later of the
+                    credits, after drained traffic, and four     QUIESCE write and the last pick, coherent
+                    times while a stream of coherent requests    response, R or B beat; IDLE never high
+                    is in flight and credits are unspent         with a coherent request outstanding; no
+                    (subchannel 0 returns reads after 200 to     credit granted while ``coh_quiesce_req``
+                    400 cycles); a protected write under         is high; 16 credits per subchannel
+                    quiesce                                      granted within 64 cycles of the clear
+coh_errors          A ReadLine, WriteFull and WritePartial       Request dropped and never admitted;
+                    without a credit once the 16 credits of a    COH_CREDIT and COH_DECODE set, ERR_INFO
+                    subchannel are held by slow reads; a         source 3 with the kind of the first error,
+                    ReadLine, WriteFull and WritePartial         ERR_ADDR its line, OVERFLOW for the later
+                    beyond capacity on each subchannel, twice;   ones; error responses without
+                    IRQ_ENABLE changed between them              admission and every credit back; ``irq``
+                                                                 follows ERR_STATUS and IRQ_ENABLE
+coh_reset           Four resets of 1 to 12 cycles, 60 to 400     No old response delivered, no credit kept
+                    cycles into a stream of 40 coherent          over the reset, a request in the first
+                    requests and AXI traffic; read latency 20    cycle after the first grant, traffic after
+                    to 150 cycles; four requests queued for      the reset answered and every credit back
+                    the reopening
+coh_ack_gaps        The home node sends whenever it holds a      The WriteAck bound of the interface
+                    credit, 2% WriteFull and the rest ReadLine   specification in every cycle; at least
+                    to random lines, for 12,000 cycles; read     200 WriteAcks and 1,000 cycles of ReadData
+                    latency 4 to 6 cycles                        while a WriteAck is owed
+coh_credit_exact    Rank 0 of subchannel 0 in refresh for 300    The model's check that no grant leaves
+                    cycles; 10 WriteFulls to it, all             more than 16 credits per subchannel at
+                    acknowledged, then 48 WriteFulls to rank 1   the home node; every request answered and
+                    of subchannel 0 while ReadLines to           every credit back; at least 8 writes
+                    subchannel 1 keep ReadData on the response   dispatched before their WriteAck and 8
+                    channel (read latency 2 to 4 cycles);        acknowledged before their dispatch
+                    three rounds
+coh_err_quiesce     16 requests per subchannel beyond capacity   IDLE within 11 cycles per write beyond
+                    (WriteFull and WritePartial, one in four a   capacity plus 64 of the QUIESCE write;
+                    ReadLine within capacity in odd rounds);     IDLE never high with a coherent request
+                    QUIESCE 0 to 24 cycles after they are        outstanding; one error WriteAck per
+                    queued; six rounds                           write; at least one QUIESCE with a
+                                                                 request outstanding
+coh_stray_return    On each subchannel, 16 reads held by the     No credit granted while the 16 reads
+                    back end use up every credit, then the home  wait, the home node never granted more
+                    node returns one and then three credits it   than its 16, every credit back after the
+                    does not hold; 40 mixed requests after       reads; the traffic after answered
+coh_absent          Min build only: 16 rounds of coherent        Every coherent output, the response
+                    requests without credits next to AXI         payload included, zero at every edge
+                    traffic, then QUIESCE                        after the first reset
+==================  ===========================================  ==========================================
 
 ``coh_starve`` and ``coh_latency`` set a refresh period of 1,400 cycles and a
 blackout of 120 cycles, which is DDR5 refresh (3.9 us, about 300 ns) at 360 MHz

@@ -4,6 +4,7 @@ class coh_latency_test extends coh_test_base;
   localparam int WaitLimit = 256;
   int traffic_cycles = 20000;
   int same_bank_reads = 4;
+  bit axi_writes = 0;
   int same_bank_open[NumSubch];
   int bank;
   int hit_row;
@@ -28,7 +29,8 @@ class coh_latency_test extends coh_test_base;
     end
   endfunction
 
-  // Row hits to one bank in each subchannel, as best-effort single-line reads
+  // Row hits to one bank in each subchannel, as best-effort single-line reads and, with
+  // axi_writes, full-line writes as well
   task feed_axi(lmf_env env);
     while (feeding) begin
       foreach (env.master[port]) begin
@@ -40,6 +42,15 @@ class coh_latency_test extends coh_test_base;
           b.qos = 4'd0;
           b.delay = 0;
           env.master[port].read(b);
+        end
+        if (axi_writes && env.master[port].aw_queued < 8) begin
+          axi_burst b = gen.line_write(
+              gen.line_in_bank($urandom_range(NumSubch - 1), bank, hit_row), 1
+          );
+          b.id = AxiIdWidth'($urandom_range(15));
+          b.qos = 4'd0;
+          b.delay = 0;
+          env.master[port].write(b);
         end
       end
       @(posedge env.sys.clk);
@@ -111,6 +122,8 @@ class coh_latency_test extends coh_test_base;
     hit_row = $urandom_range((1 << RowWidth) - 1);
     $display("[%0d] %s: bank %0d, AXI row %0h, %0d coherent reads per subchannel kept on that bank",
              env.cycle(), name, bank, hit_row, same_bank_reads);
+    $display("[%0d] %s: AXI %s to that bank", env.cycle(), name,
+             axi_writes ? "reads and writes" : "reads");
     $display("[%0d] %s: refresh every %0d cycles for %0d", env.cycle(), name,
              env.backend[0].refresh_period, env.backend[0].refresh_length);
     feeding = 1;

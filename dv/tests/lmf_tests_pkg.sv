@@ -47,6 +47,7 @@ package lmf_tests_pkg;
   `include "coh_random.svh"
   `include "coh_starve.svh"
   `include "coh_latency.svh"
+  `include "coh_latency_writes.svh"
   `include "coh_ack_bound.svh"
   `include "coh_pool_full.svh"
   `include "coh_quiesce.svh"
@@ -256,6 +257,10 @@ package lmf_tests_pkg;
       end
       "coh_latency": begin
         coh_latency_test test = new();
+        return test;
+      end
+      "coh_latency_writes": begin
+        coh_latency_writes_test test = new();
         return test;
       end
       "coh_ack_bound": begin
