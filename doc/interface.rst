@@ -416,7 +416,7 @@ every port is its reserve plus the shared part, so the cap does not bind until
 you lower it.
 
 AXI reads and AXI writes are counted apart in each bank. An AXI read is not
-admitted while its bank already holds ``bank_queue_max`` (reset 4) AXI reads
+admitted while its bank already holds ``bank_queue_max`` (reset 3) AXI reads
 of the subchannel, and an AXI write is not admitted while its bank holds
 ``bank_queue_max`` AXI writes. An entry is counted from its admission until the
 cycle after its command is sent, so a bank never holds more than

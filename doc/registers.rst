@@ -73,7 +73,7 @@ Offset       Name                Access  Reset                  Contents
                                          0x04040400
 0x144        ADM_ALPHA           P       0x00000100             Class alpha exponents
 0x148        ADM_ROB_RESERVE     P       0x00040404             Reserved ROB lines per port
-0x14C        ADM_BANK_QUEUE      P       0x00000004             AXI reads and writes per bank
+0x14C        ADM_BANK_QUEUE      P       0x00000003             AXI reads and writes per bank
 0x150        ADM_WEIGHT          P       0x00010101             Arbitration weight per port
 0x154        ADM_ROB_CAP         P       0x00282828 /           ROB lines per port at most
                                          0x00383838

@@ -408,7 +408,7 @@ package lmf_pkg;
     regs.alpha_exp[ClassWr] = 3'd0;
     regs.rob_reserve = '{default: 7'd4};
     regs.rob_cap = '{default: cfg.coh_en ? 7'd40 : 7'd56};
-    regs.bank_queue_max = 6'd4;
+    regs.bank_queue_max = 6'd3;
     regs.weight = '{default: 4'd1};
     return regs;
   endfunction

@@ -353,7 +353,7 @@ void lmf_model_init(int build_min, int seed) {
   for (int p = 0; p < LMF_PORTS; p++) lmf_state.rt_level[p] = 12;
   lmf_state.bank_gap = 4;
   lmf_state.starve_threshold = 16;
-  lmf_state.bank_queue_max = 4;
+  lmf_state.bank_queue_max = 3;
   lmf_state.write_high = 32;
   lmf_state.write_low = 8;
   lmf_state.min_batch = 8;

@@ -588,7 +588,7 @@ class csr_map;
     add(12'h140, "ADM_RESERVE", AccessProt, build_min ? 32'h04040400 : 32'h04040410, 32'h7F7F7F7F);
     add(12'h144, "ADM_ALPHA", AccessProt, 32'h00000100, 32'h07070707);
     add(12'h148, "ADM_ROB_RESERVE", AccessProt, 32'h00040404, 32'h007F7F7F);
-    add(12'h14C, "ADM_BANK_QUEUE", AccessProt, 32'h00000004, 32'h0000003F);
+    add(12'h14C, "ADM_BANK_QUEUE", AccessProt, 32'h00000003, 32'h0000003F);
     add(12'h150, "ADM_WEIGHT", AccessProt, 32'h00010101, 32'h000F0F0F);
     add(12'h154, "ADM_ROB_CAP", AccessProt, build_min ? 32'h00383838 : 32'h00282828,
         32'h007F7F7F);
