@@ -495,62 +495,82 @@ A coherent request is picked within 256 cycles of its admission when the
 following hold in its subchannel:
 
 - At most Q = 4 coherent requests wait for any one bank.
-- The refresh period is longer than 256 cycles, so at most one refresh of the
-  bank's rank falls in the wait.
-- ``wait_limit`` is at least 256 and the QoS latency limits are off (both as
-  at reset).
+- The AXI entries of the request's bank are all reads or all writes.
+- At most one refresh of the bank's rank overlaps the wait. This holds when
+  the refresh period is at least 256 + t_RFC cycles, as it is for DDR5 at
+  360 MHz (about 1,400 cycles).
+- ``bank_queue_max`` is at most 3, ``wait_limit`` is at least 256 and the QoS
+  latency limits are off (all three hold at reset).
 
-This covers a bank that the AXI ports keep saturated with row hits while the
-home node keeps 16 reads outstanding per subchannel, 4 of them to other rows
-of that bank and 12 to other banks. The bound is worked out for a request C
-to the saturated bank, with the bank timing of the test plan's back-end model.
-There, a command holds its bank against the next pick for t_miss = 16 cycles
-on a row miss and t_hit = 8 cycles on a row hit (the busy time of 4 cycles,
-the row-miss time of 8, and 4 cycles from the pick through the command and
-the bank event until the bank counter is clear). A refresh holds the bank for
-t_RFC = 120 cycles.
+This covers a bank that the AXI ports keep saturated with reads while the home
+node keeps 16 reads outstanding per subchannel, 4 of them to other rows of that
+bank and 12 to other banks. The bound is worked out for a request C to the
+saturated bank b, with the bank timing of the test plan's back-end model.
+There, a command holds its bank against the next pick for t_miss = 16 cycles on
+a row miss (the busy time of 4 cycles, the row-miss time of 8, and 4 cycles
+from the pick through the command and the bank event until the bank counter is
+clear). A refresh holds the rank for t_RFC = 120 cycles, and a command picked
+just before it starts when it ends.
+
+Only these entries of bank b can be picked before C:
+
+- The command in progress when C is admitted. It can be an AXI entry or a
+  coherent request that no longer waits, so it is not one of the Q.
+- The older coherent requests that wait for bank b, at most Q - 1 of them,
+  because the coherent tier is picked oldest first.
+- The AXI entries of bank b admitted before C, at most ``bank_queue_max``
+  reads and as many writes. Each of them can already be urgent, and the
+  urgent tier is above the coherent tier in either mode.
 
 Non-urgent AXI entries never go ahead of C, because the coherent tier is above
-the row-hit and rest tiers and C is eligible whenever its bank is ready.
-Younger coherent requests wait behind C, because the coherent tier is picked
-oldest first. An AXI entry admitted after C can go ahead of C only by turning
-urgent, and it cannot do so in time. It would need ``wait_limit`` cycles of
-waiting, or ``starve_threshold`` bypasses by picks of younger entries of its
-bank, and the only entries picked from the bank before C are older than it.
-What can delay C is therefore:
+the row-hit and rest tiers and C is eligible whenever its bank is ready. An
+AXI entry admitted after C can go ahead of C only by turning urgent, and it
+cannot do so in time. It would need ``wait_limit`` cycles of waiting while
+eligible, or ``starve_threshold`` bypasses by picks of younger entries of its
+bank, and every entry picked from the bank before C is older than C.
+
+Every command ahead of C is counted as a row miss. The coherent requests to
+other rows can be picked between the AXI entries in any order, the AXI entries
+can use several rows, and a refresh closes the open row, because DDR5 refreshes
+a rank with all its banks precharged. Note that the test plan's back-end model
+keeps the row open through a refresh, so the command after it can be a row hit
+there. The bound does not rely on this.
+
+Outside bank b, each older coherent request to another bank can take one cycle
+in which C could have been picked. The subchannel has 16 coherent credits, so
+at most 16 - Q such requests are outstanding. An urgent entry of another bank
+would take one cycle too, and there is none in this case, because the other
+banks hold only coherent requests, which are picked oldest first.
 
 .. list-table::
    :header-rows: 1
 
    * - Cause
      - Cycles
-   * - The command in progress on the bank when C is admitted
+   * - The command in progress on bank b when C is admitted
      - t_miss = 16
    * - One refresh
      - t_RFC = 120
-   * - The older coherent requests to the bank, each to another row
+   * - The older coherent requests to bank b, each a row miss
      - (Q - 1) x t_miss = 48
-   * - The AXI entries of the bank when C is admitted (at most
-       ``bank_queue_max`` = 4 when they are all reads, as in this case, or all
-       writes), each urgent at worst. Only the one after each coherent request
-       is a row miss.
-     - 3 x t_miss + 1 x t_hit = 56
-   * - Picks of older coherent requests to other banks in cycles where C
-       could be picked, one cycle each
+   * - The AXI entries of bank b admitted before C, each urgent and a row
+       miss (A = ``bank_queue_max`` = 3, all reads or all writes)
+     - A x t_miss = 48
+   * - Picks of older coherent requests to other banks, one cycle each
      - 16 - Q = 12
    * - Total
-     - 252
+     - 244
 
-In general the bound is t_RFC + Q x t_miss + m x t_miss + (A - m) x t_hit +
-16 - Q cycles, with A the AXI entries of the bank and m the smaller of A and
-Q - 1. The reset value of ``bank_queue_max`` (4) is chosen for it, because
-with 16 the bound would be 348 cycles. Reads and writes are capped apart, so
-a bank that holds both AXI reads and AXI writes can hold A = 8 entries, and
-the bound is then 284 cycles, above the target. The 256-cycle target holds
-for a bank saturated by AXI reads or by AXI writes, not by both. You can
-raise the cap where the coherent bound is not needed. Note that the bound grows by 8 cycles for each
-cycle added to t_miss and t_hit, so a change in the pick pipeline or the
-back-end timing needs it worked again.
+In general the bound is t_RFC + (Q + A) x t_miss + 16 - Q cycles, with A the
+AXI entries of bank b admitted before C. The reset value of
+``bank_queue_max`` (3) is the largest that meets the target, because a cap of 4
+gives 260 cycles and a cap of 16 gives 452. Reads and writes are capped apart,
+so a bank that holds both AXI reads and AXI writes can have A = 6 entries ahead
+of C, and the bound is then 292 cycles, above the target. The target holds
+there only with a cap of 1 (228 cycles), which misses the row-hit and dispatch
+targets. You can raise the cap where the coherent bound is not needed. Note
+that the bound grows by Q + A cycles for each cycle added to t_miss, so a
+change in the pick pipeline or the back-end timing needs it worked again.
 
 The bound does not hold when more coherent requests wait for one bank. With
 all 16 coherent requests of a subchannel on other rows of one bank, the 15
