@@ -496,6 +496,9 @@ following hold in its subchannel:
 
 - At most Q = 4 coherent requests wait for any one bank.
 - The AXI entries of the request's bank are all reads or all writes.
+- No AXI write to the request's line waits for its W data. A request
+  chained behind such a write waits for the data however long the master
+  takes to send it.
 - At most one refresh of the bank's rank overlaps the wait. This holds when
   the refresh period is at least 256 + t_RFC cycles, as it is for DDR5 at
   360 MHz (about 1,400 cycles).
