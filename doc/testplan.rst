@@ -70,7 +70,9 @@ rank is out of refresh, and it keeps the bank busy for the busy time plus the
 row-miss time when it opens a new row. The bank event, sent a fixed delay after
 the command, carries the cycles left until the bank is ready. Refresh raises
 ``be_refresh_busy`` of each rank for a fixed length once every period, with
-each rank and subchannel offset so that their blackouts do not line up.
+each rank and subchannel offset so that their blackouts do not line up. A
+refresh leaves the open row of each bank as it was, so the first command after
+it can be a row hit, although a DDR5 refresh closes every row of its rank.
 
 Memory starts from a pattern that the model computes in the same way. For the
 line at subchannel ``s``, rank, bank group, bank, row and column, the key is
