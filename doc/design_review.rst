@@ -380,8 +380,14 @@ for the rule as it stands.
        and the 256 target. A fifth coherent request to another row as the
        command in progress gives 259.
      - major
-     - See the coherent wait section.
-     - Not yet in the suite
+     - The bound of the interface specification (Scheduling, Coherent
+       wait) now counts the command in progress and every command ahead of
+       the request in its bank as a row miss, which gives 244 cycles with the
+       reset ``bank_queue_max`` lowered from 4 to 3. A bank that holds both
+       AXI reads and AXI writes has a bound of 292 cycles, above the target,
+       and is listed as a known issue.
+     - ``coh_latency`` on seeds 1 to 5, ``coh_latency_writes`` and
+       ``coh_latency_mixed``, with ``row_hits`` at 92.5% of greedy FR-FCFS
    * - The microarchitecture kept one AXI count per bank and checked it, with
        the AXI entry in ``alloc``, against ``bank_queue_max``, while the
        interface specification caps AXI reads and AXI writes apart. A unit

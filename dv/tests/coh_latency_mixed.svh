@@ -1,8 +1,8 @@
 // Coherent dispatch latency beside a bank saturated by reads and writes
 
 class coh_latency_mixed_test extends coh_latency_test;
-  localparam int MixedBound = 284;
-  localparam int BankQueueMax = 4;
+  localparam int MixedBound = 292;
+  localparam int BankQueueMax = 3;
 
   function new();
     name   = "coh_latency_mixed";

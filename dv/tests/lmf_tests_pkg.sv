@@ -50,6 +50,7 @@ package lmf_tests_pkg;
   `include "coh_starve.svh"
   `include "coh_latency.svh"
   `include "coh_latency_mixed.svh"
+  `include "coh_latency_writes.svh"
   `include "coh_ack_bound.svh"
   `include "coh_pool_full.svh"
   `include "coh_quiesce.svh"
@@ -275,6 +276,10 @@ package lmf_tests_pkg;
       end
       "coh_latency_mixed": begin
         coh_latency_mixed_test test = new();
+        return test;
+      end
+      "coh_latency_writes": begin
+        coh_latency_writes_test test = new();
         return test;
       end
       "coh_ack_bound": begin
