@@ -172,10 +172,10 @@ module lmf_coh_credit
 `ifndef SYNTHESIS
   int total;
 
-  // Number every coherent write at allocation and mark its entry free and its
-  // WriteAck by that number, apart from the tag and entry marks above. The
-  // number wraps at SerialWindow, far beyond the writes allocated while one
-  // write holds its credit.
+  // Number every coherent write at allocation and mark its entry free, its
+  // WriteAck and its credit by that number, apart from the tag and entry marks
+  // above. The number wraps at SerialWindow, far beyond the writes allocated
+  // while one write holds its credit.
   localparam int unsigned SerialWidth = 12;
   localparam int unsigned SerialWindow = 2 ** SerialWidth;
 
@@ -186,6 +186,7 @@ module lmf_coh_credit
   serial_t [    TagCount-1:0] tag_serial;
   logic    [SerialWindow-1:0] freed;
   logic    [SerialWindow-1:0] acked;
+  logic    [SerialWindow-1:0] credited;
   serial_t                    pick_serial;
   serial_t                    ack_serial;
 
@@ -193,10 +194,17 @@ module lmf_coh_credit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      serial <= '0;
-      freed  <= '0;
-      acked  <= '0;
+      serial   <= '0;
+      freed    <= '0;
+      acked    <= '0;
+      credited <= '0;
     end else begin
+      if (pick_done) begin
+        credited[pick_serial] <= 1'b1;
+      end
+      if (ack_done) begin
+        credited[ack_serial] <= 1'b1;
+      end
       if (write_picked) begin
         freed[entry_serial[write_picked_entry]] <= 1'b1;
       end
@@ -208,6 +216,7 @@ module lmf_coh_credit
         tag_serial[write_alloc_tag] <= serial;
         freed[serial] <= write_alloc_merged;
         acked[serial] <= 1'b0;
+        credited[serial] <= 1'b0;
         if (!write_alloc_merged) begin
           entry_serial[write_alloc_entry] <= serial;
         end
@@ -250,19 +259,34 @@ module lmf_coh_credit
       ack_done |-> freed[ack_serial] && acked[ack_serial])
   else $error("lmf_coh_credit: tag %0h released at its WriteAck, not freed", $sampled(ack_tag));
 
-  // A pick and a WriteAck of one cycle that share only the entry or only the
-  // tag belong to two writes, and the older one must be half done.
+  // A pick and a WriteAck of one cycle that share only the entry belong to
+  // two writes. The older one left the entry at its pick and waits for its
+  // WriteAck, and the newer one is not yet acknowledged because WriteAcks keep
+  // arrival order.
   a_entry_reused :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_event && ack_event && !ack_merged && pick_entry == ack_entry && pick_tag != ack_tag
       |-> tag_picked[ack_tag] && !entry_acked[pick_entry])
   else $error("lmf_coh_credit: entry %0d reused before its pick", $sampled(pick_entry));
 
+  // A pick and a WriteAck of one cycle that share only the tag belong to an
+  // older write, acknowledged before its pick, and a newer write that took
+  // its tag. Only the older write's entry mark is checked, because the newer
+  // write may already be picked and hold the tag mark.
   a_tag_reused :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_event && ack_event && !ack_merged && pick_tag == ack_tag && pick_entry != ack_entry
-      |-> entry_acked[pick_entry] && !tag_picked[ack_tag])
+      |-> entry_acked[pick_entry])
   else $error("lmf_coh_credit: tag %0h reused before its WriteAck", $sampled(ack_tag));
+
+  a_pick_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_done |-> !credited[pick_serial])
+  else $error("lmf_coh_credit: tag %0h released again at its pick", $sampled(pick_tag));
+
+  a_ack_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_done |-> !credited[ack_serial] && !(pick_done && pick_serial == ack_serial))
+  else $error("lmf_coh_credit: tag %0h released again at its WriteAck", $sampled(ack_tag));
 
   // The mark of the write before can still be clearing in the allocation cycle.
   a_alloc_unmarked :
