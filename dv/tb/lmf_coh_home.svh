@@ -45,6 +45,8 @@ class coh_home;
   int send_gap_percent = 0;
   int stray_returns[NumSubch];
   bit allow_return_errors = 0;
+  // Requests of a subchannel take this tag and wait until it is free, -1 for any
+  int fixed_tag[NumSubch] = '{default: -1};
 
   // Requests not yet sent, and the outputs for the next edge
   coh_item_t queue[$];
@@ -152,15 +154,16 @@ class coh_home;
     int start = $urandom_range(NumTags - 1);
     for (int i = 0; i < NumTags; i++) begin
       int tag = (start + i) % NumTags;
-      if (tag_free(tag)) return tag;
+      if (tag_free(tag) && !(tag inside {fixed_tag})) return tag;
     end
     return -1;
   endfunction
 
-  // First queued request that may go now
+  // First queued request that may go now, with its fixed tag free
   function int sendable();
     foreach (queue[i]) begin
       int subch = line_ref.subch_of(queue[i].line);
+      if (fixed_tag[subch] >= 0 && !tag_free(fixed_tag[subch])) continue;
       if (queue[i].no_credit || credits[subch] > 0) return i;
     end
     return -1;
@@ -202,9 +205,9 @@ class coh_home;
     // Send one request
     index = sendable();
     if (index < 0 || $urandom_range(99) < send_gap_percent) return;
-    tag = free_tag();
-    if (tag < 0) return;
     subch = line_ref.subch_of(queue[index].line);
+    tag   = (fixed_tag[subch] < 0) ? free_tag() : fixed_tag[subch];
+    if (tag < 0) return;
     tags[tag].item = queue[index];
     tags[tag].subch = subch;
     tags[tag].beyond = line_ref.is_beyond(queue[index].line);

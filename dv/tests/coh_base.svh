@@ -81,6 +81,28 @@ virtual class coh_test_base extends wr_test_base;
     end
   endtask
 
+  // Wait until every coherent request of one subchannel has been answered
+  task wait_answered(lmf_env env, int subch, int limit, string what);
+    longint unsigned start = env.cycle();
+    while ((home.queued(
+        subch
+    ) > 0 || home.outstanding[subch] > 0) && env.cycle() - start < limit) begin
+      @(posedge env.sys.clk);
+    end
+    if (home.queued(subch) > 0 || home.outstanding[subch] > 0) begin
+      error($sformatf(
+            "%s: subch %0d has %0d queued and %0d outstanding after %0d cycles",
+            what,
+            subch,
+            home.queued(
+                subch
+            ),
+            home.outstanding[subch],
+            limit
+            ));
+    end
+  endtask
+
   // Wait until the block has given back every credit
   task wait_credits(lmf_env env, int limit, string what);
     longint unsigned start = env.cycle();

@@ -69,27 +69,6 @@ class coh_credit_exact_test extends coh_test_base;
     return line_addr_t'(gen.line_in_bank(subch, rank * RankBanks + $urandom_range(RankBanks - 1)));
   endfunction
 
-  task wait_answered(lmf_env env, int subch, int limit, string what);
-    longint unsigned start = env.cycle();
-    while ((home.queued(
-        subch
-    ) > 0 || home.outstanding[subch] > 0) && env.cycle() - start < limit) begin
-      @(posedge env.sys.clk);
-    end
-    if (home.queued(subch) > 0 || home.outstanding[subch] > 0) begin
-      error($sformatf(
-            "%s: subch %0d has %0d queued and %0d outstanding after %0d cycles",
-            what,
-            subch,
-            home.queued(
-                subch
-            ),
-            home.outstanding[subch],
-            limit
-            ));
-    end
-  endtask
-
   task round(lmf_env env, int index);
     string what = $sformatf("%s round %0d", name, index);
     int before_picked = picked_first;
