@@ -639,6 +639,14 @@ coh_credit_exact   Rank 0 of subchannel 0 in refresh for 300    The model's chec
                    subchannel 1 keep ReadData on the response   dispatched before their WriteAck and 8
                    channel (read latency 2 to 4 cycles);        acknowledged before their dispatch
                    three rounds
+coh_tag_reuse      Rank 0 of subchannel 0 in refresh for 12     Every response checked by the model; no
+                   to 32 cycles, four passes; a WritePartial    grant ahead of the credits due by the
+                   to it with tag C5, whose tag is reused at    credit rule in any cycle, and at the end
+                   once after its WriteAck for a WriteFull to   exactly the 16 at opening plus those due;
+                   rank 1 and then a ReadLine of the held       at least 8 held writes whose tag was
+                   line; ReadLines to subchannel 1 keep         reused before their dispatch, and at least
+                   ReadData on the response channel             one dispatch in the cycle of the reused
+                                                                tag's WriteAck
 coh_err_quiesce    16 requests per subchannel beyond capacity   IDLE within 11 cycles per write beyond
                    (WriteFull and WritePartial, one in four a   capacity plus 64 of the QUIESCE write;
                    ReadLine within capacity in odd rounds);     IDLE never high with a coherent request
@@ -665,6 +673,9 @@ the pipeline. ``coh_err_quiesce`` adds 11 cycles per write beyond capacity to
 it, the WriteAck bound of the interface specification. ``coh_credit_exact``
 holds its rank for 300 cycles, longer than a DDR5 refresh, so that the held
 writes are still in the pool while the 48 passing writes are answered.
+``coh_tag_reuse`` sweeps the refresh length so that the held write is dispatched
+in the cycle in which the credit unit sees the WriteAck of the write that
+reused its tag, which the passing write's earlier dispatch makes the hard case.
 
 Each coherent test also prints the credit account of each subchannel and the
 worst arrival-to-admission, admission-to-dispatch and arrival-to-response

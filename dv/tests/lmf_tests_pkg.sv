@@ -58,6 +58,7 @@ package lmf_tests_pkg;
   `include "coh_stray_return.svh"
   `include "coh_ack_gaps.svh"
   `include "coh_credit_exact.svh"
+  `include "coh_tag_reuse.svh"
   `include "coh_err_quiesce.svh"
   `include "coh_absent.svh"
   `include "bw_share.svh"
@@ -311,6 +312,10 @@ package lmf_tests_pkg;
       end
       "coh_credit_exact": begin
         coh_credit_exact_test test = new();
+        return test;
+      end
+      "coh_tag_reuse": begin
+        coh_tag_reuse_test test = new();
         return test;
       end
       "coh_err_quiesce": begin
