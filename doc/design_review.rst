@@ -343,6 +343,13 @@ specification (Coherent port) and showed these faults in the pair rule.
        Merging). The hazard unit refuses such a merge and asserts it.
      - ``coh_axi_merge``; hazard assertion on merges into coherent writes
 
+The credit unit's check on a reused tag assumed that the write which took the
+tag was not yet dispatched, and it stopped the simulation when that write was
+dispatched before the held write with the same tag. The credits themselves were
+right. The check now covers only the held write, and the interface
+specification (Coherent port) states when a tag is free again. ``coh_tag_reuse``
+covers the case.
+
 Review of the ROB line rule and the bank caps
 ---------------------------------------------
 

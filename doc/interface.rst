@@ -644,6 +644,10 @@ home node never has more than 16 requests per subchannel outstanding. A request
 beyond the capacity takes no entry, and its credit returns when its error
 response is sent (for a write, the WriteAck with the error flag).
 
+A tag is free again once its request has been answered, and the home node can
+reuse it in the next cycle. A write acknowledged before its dispatch keeps its
+credit until that dispatch, even after its tag has been reused.
+
 Several credits of one subchannel can fall due in one cycle, for example a
 read's data, a dispatch and a WriteAck. The block counts them and grants them
 one pulse per cycle per subchannel, so a grant can trail the freeing of its
