@@ -261,7 +261,9 @@ Coherent credits
   that comes first sets a bit of the write's tag, which stays in use until the
   WriteAck, and a WriteAck that comes first sets a bit of the write's entry,
   which stays allocated until the pick. A table from entry to tag, written when
-  a coherent write is allocated, names the tag of a pick. Credits that fall due
+  a coherent write is allocated, names the tag of a pick. An acknowledged write
+  still waiting for its pick holds no tag bit, so the home node can reuse its
+  tag, and the newer write's tag bit never touches the older write's credit. Credits that fall due
   in one cycle are added to the held count and granted one per cycle.
 
 ROB
