@@ -157,13 +157,7 @@ Each failing test below stays in the suite and is marked `known` in
   tier) is picked ahead of an older eligible row hit, coherent entries
   included. Every case seen was in a phase with a bank gap of 1, and only
   order and latency suffer; no data error or hang was seen. `quiesce_remap`
-  seed 102 and `release_soak` seeds 1, 6 and 7 (default build) are marked
-  known.
-- The coherent credit unit's assertion `a_tag_reused` fails when the home node
-  reuses the tag of an acknowledged write, most likely one that the block has
-  not yet dispatched, which the interface specification allows (`release_soak` seed 1,
-  default build, cycle 14956). The credit count stayed right in that run, but
-  the failing assertion ends the simulation with an error.
+  seed 102 and `release_soak` seeds 6 and 7 (default build) are marked known.
 - The RAM wrapper's flop branch, for arrays too small for the register-file
   macros, is not used by either build.
 - The review of the ROB reserves and the class allowance reported five faults
