@@ -658,6 +658,14 @@ coh_stray_return    On each subchannel, 16 reads held by the     No credit grant
 coh_absent          Min build only: 16 rounds of coherent        Every coherent output, the response
                     requests without credits next to AXI         payload included, zero at every edge
                     traffic, then QUIESCE                        after the first reset
+coh_tag_reuse       Rank 0 of subchannel 0 in refresh for 12     Every response checked by the model; no
+                    to 32 cycles, four passes; a WritePartial    grant ahead of the credits due by the
+                    to it with tag C5, whose tag is reused at    credit rule in any cycle, and at the end
+                    once after its WriteAck for a WriteFull to   exactly the 16 at opening plus those due;
+                    rank 1 and then a ReadLine of the held       at least 8 held writes whose tag was
+                    line; ReadLines to subchannel 1 keep         reused before their dispatch, and at least
+                    ReadData on the response channel             one dispatch in the cycle of the reused
+                                                                 tag's WriteAck
 ==================  ===========================================  ==========================================
 
 ``coh_starve`` and ``coh_latency`` set a refresh period of 1,400 cycles and a
@@ -671,6 +679,9 @@ the pipeline. ``coh_err_quiesce`` adds 11 cycles per write beyond capacity to
 it, the WriteAck bound of the interface specification. ``coh_credit_exact``
 holds its rank for 300 cycles, longer than a DDR5 refresh, so that the held
 writes are still in the pool while the 48 passing writes are answered.
+``coh_tag_reuse`` sweeps the refresh length so that the held write is dispatched
+in the cycle in which the credit unit sees the WriteAck of the write that
+reused its tag, which the passing write's earlier dispatch makes the hard case.
 
 Each coherent test also prints the credit account of each subchannel and the
 worst arrival-to-admission, admission-to-dispatch and arrival-to-response
