@@ -78,7 +78,10 @@ module lmf_rob
   logic          [   NumSubch-1:0]                     write_from_return;
   rob_line_t     [   NumSubch-1:0]                     write_line;
   logic          [   NumSubch-1:0]                     write_error;
-  rob_tag_t      [   NumSubch-1:0]                     write_tag;
+  rob_tag_t      [   NumSubch-1:0]                     return_tag;
+  logic          [   NumSubch-1:0]                     fwd_write;
+  rob_line_t     [   NumSubch-1:0]                     fwd_write_line;
+  rob_tag_t      [   NumSubch-1:0]                     fwd_write_tag;
   logic          [   NumSubch-1:0]                     fwd_empty;
   logic          [   NumSubch-1:0]                     return_error;
 
@@ -88,7 +91,7 @@ module lmf_rob
   logic          [NumAxiPorts-1:0]                     ring_empty;
   logic          [NumAxiPorts-1:0]                     release_request;
   logic          [NumAxiPorts-1:0]                     release_no_line;
-  rob_tag_t      [NumAxiPorts-1:0]                     release_line;
+  rob_line_t     [NumAxiPorts-1:0]                     release_line;
   logic          [NumAxiPorts-1:0][    AxiIdWidth-1:0] release_id;
   logic          [NumAxiPorts-1:0][BeatCountWidth-1:0] release_beats;
   logic          [NumAxiPorts-1:0]                     release_last;
@@ -165,6 +168,8 @@ module lmf_rob
         .write_valid      (write_valid[subch]),
         .write_from_return(write_from_return[subch]),
         .write_line       (write_line[subch]),
+        .fwd_write        (fwd_write[subch]),
+        .fwd_write_line   (fwd_write_line[subch]),
         .read_valid       (read_valid[subch]),
         .read_line        (read_line[subch]),
         .read_data        (read_data[subch])
@@ -172,7 +177,8 @@ module lmf_rob
 
     assign write_error[subch] = write_from_return[subch] && be_ret[subch].error;
 
-    assign write_tag[subch]   = {subch[0], write_line[subch]};
+    assign return_tag[subch]    = {subch[0], be_ret[subch].tag[RobLineWidth-1:0]};
+    assign fwd_write_tag[subch] = {subch[0], fwd_write_line[subch]};
   end
 
   // Order rings
@@ -195,12 +201,15 @@ module lmf_rob
         .bind_valid     (ring_bind_valid[port]),
         .bind_slot      (bind_slot),
         .bind_line      (bind_tag),
-        .fill_valid     (write_valid),
-        .fill_line      (write_tag),
-        .fill_error     (write_error),
+        .ret_valid      (be_ret_valid),
+        .ret_line       (return_tag),
+        .ret_error      (return_error),
+        .fwd_write      (fwd_write),
+        .fwd_line       (fwd_write_tag),
         .fill_hit       (ring_fill_hit[port]),
         .release_request(release_request[port]),
         .release_no_line(release_no_line[port]),
+        .release_bank   (release_bank[port]),
         .release_line   (release_line[port]),
         .release_id     (release_id[port]),
         .release_beats  (release_beats[port]),
@@ -210,8 +219,6 @@ module lmf_rob
         .credit_return  (rline_credit[port]),
         .empty          (ring_empty[port])
     );
-
-    assign release_bank[port] = release_line[port][SubchIndex];
   end
 
   // Pick a coherent line that has its data
@@ -257,7 +264,7 @@ module lmf_rob
     for (int port = 0; port < NumAxiPorts; port++) begin
       if (release_grant[port] && !release_no_line[port]) begin
         read_valid[release_bank[port]][release_copy[port]]  = 1'b1;
-        read_line[release_bank[port]][release_copy[port]]   = release_line[port][RobLineWidth-1:0];
+        read_line[release_bank[port]][release_copy[port]]   = release_line[port];
         read_source[release_bank[port]][release_copy[port]] = source_t'(port);
       end
     end

@@ -28,6 +28,10 @@ module lmf_rob_bank
     output logic      write_from_return,
     output rob_line_t write_line,
 
+    // Forwarded line written this cycle, given apart from the return
+    output logic      fwd_write,
+    output rob_line_t fwd_write_line,
+
     // Two read ports, one per copy
     input  logic       [1:0] read_valid,
     input  rob_line_t  [1:0] read_line,
@@ -70,6 +74,8 @@ module lmf_rob_bank
   assign write_from_return = ret_valid;
   assign write_line        = ret_valid ? ret_line : fwd_head_line;
   assign write_data        = ret_valid ? ret_data : fwd_head_data;
+  assign fwd_write         = fwd_pop;
+  assign fwd_write_line    = fwd_head_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

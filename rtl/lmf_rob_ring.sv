@@ -23,21 +23,24 @@ module lmf_rob_ring
     input slot_t    [NumSubch-1:0] bind_slot,
     input rob_tag_t [NumSubch-1:0] bind_line,
 
-    // Lines written in either bank
-    input  logic     [NumSubch-1:0] fill_valid,
-    input  rob_tag_t [NumSubch-1:0] fill_line,
-    input  logic     [NumSubch-1:0] fill_error,
+    // Lines written in either bank, by a back-end return or from the forward buffer
+    input  logic     [NumSubch-1:0] ret_valid,
+    input  rob_tag_t [NumSubch-1:0] ret_line,
+    input  logic     [NumSubch-1:0] ret_error,
+    input  logic     [NumSubch-1:0] fwd_write,
+    input  rob_tag_t [NumSubch-1:0] fwd_line,
     output logic     [NumSubch-1:0] fill_hit,
 
     // Oldest releasable slot
-    output logic                          release_request,
-    output logic                          release_no_line,
-    output rob_tag_t                      release_line,
-    output logic     [    AxiIdWidth-1:0] release_id,
-    output logic     [BeatCountWidth-1:0] release_beats,
-    output logic                          release_last,
-    output logic     [               1:0] release_resp,
-    input  logic                          release_grant,
+    output logic                           release_request,
+    output logic                           release_no_line,
+    output logic                           release_bank,
+    output rob_line_t                      release_line,
+    output logic      [    AxiIdWidth-1:0] release_id,
+    output logic      [BeatCountWidth-1:0] release_beats,
+    output logic                           release_last,
+    output logic      [               1:0] release_resp,
+    input  logic                           release_grant,
 
     // R-buffer credits
     input logic credit_return,
@@ -50,6 +53,9 @@ module lmf_rob_ring
   typedef logic [CreditWidth-1:0] credit_t;
 
   localparam credit_t CreditStart = credit_t'(Cfg.r_buffer_lines);
+
+  // The top bit of a ROB tag names the bank
+  localparam int unsigned BankBit = RobTagWidth - 1;
 
   // Outcomes of the present grant, in the order of its value
   localparam int unsigned NumOutcomes = 2;
@@ -64,10 +70,15 @@ module lmf_rob_ring
   logic       [RingSlots-1:0] has_successor;
   logic       [RingSlots-1:0] is_tail;
   logic       [RingSlots-1:0] bound;
+  logic       [RingSlots-1:0] slot_no_line;
+  logic       [RingSlots-1:0] slot_bank;
 
   logic       [RingSlots-1:0] release_start_mask;
   credit_t                    credits;
 
+  logic       [RingSlots-1:0] ret_hit               [   NumSubch];
+  logic       [RingSlots-1:0] fwd_hit               [   NumSubch];
+  logic       [RingSlots-1:0] ret_match             [   NumSubch];
   logic       [RingSlots-1:0] fill_match            [   NumSubch];
   logic       [RingSlots-1:0] free_onehot;
   logic       [RingSlots-1:0] id_match;
@@ -77,8 +88,11 @@ module lmf_rob_ring
 
   // Release candidate registers
   logic                       release_valid;
-  slot_t                      release_slot;
   logic       [RingSlots-1:0] release_onehot;
+
+  // Payload of the candidate, read from the slot arrays
+  ring_slot_t                 candidate_entry;
+  logic                       candidate_error;
   ring_slot_t                 release_entry;
 
   // Next flags and candidate, indexed by the grant of the present candidate
@@ -96,14 +110,11 @@ module lmf_rob_ring
   logic       [RingSlots-1:0] waiting_next          [NumOutcomes];
   logic       [RingSlots-1:0] start_next            [NumOutcomes];
   logic       [RingSlots-1:0] first_waiting         [NumOutcomes];
-  ring_slot_t                 found_entry           [NumOutcomes];
-  logic                       found_error           [NumOutcomes];
   logic                       pushed_first          [NumOutcomes];
   logic                       valid_next            [NumOutcomes];
-  slot_t                      slot_next             [NumOutcomes];
   logic       [RingSlots-1:0] onehot_next           [NumOutcomes];
-  ring_slot_t                 entry_next            [NumOutcomes];
-  rob_tag_t                   line_next             [NumOutcomes];
+  logic                       no_line_next          [NumOutcomes];
+  logic                       bank_next             [NumOutcomes];
 
   // Set each bit where the vector has a set bit at or below it
   function automatic logic [RingSlots-1:0] prefix_or(logic [RingSlots-1:0] vector);
@@ -152,15 +163,19 @@ module lmf_rob_ring
     return (stop_onehot & start_mask) != '0 ? start_mask & below_stop : start_mask | below_stop;
   endfunction
 
-  // Match written lines against the bound slots. Comparing every slot keeps
-  // the back-end return off the owner-table lookup.
+  // Match written lines against the bound slots
+  // Every slot compares both the returned and the forwarded line without their
+  // valids, which gate only the result. This keeps the back-end return valid off
+  // the wide compare and the owner-table lookup.
   always_comb begin
     for (int subch = 0; subch < NumSubch; subch++) begin
       for (int slot = 0; slot < RingSlots; slot++) begin
-        fill_match[subch][slot] = fill_valid[subch] && busy[slot] && bound[slot] &&
-            slot_line[slot] == fill_line[subch];
+        ret_hit[subch][slot] = busy[slot] && bound[slot] && slot_line[slot] == ret_line[subch];
+        fwd_hit[subch][slot] = busy[slot] && bound[slot] && slot_line[slot] == fwd_line[subch];
       end
-      fill_hit[subch] = |fill_match[subch];
+      ret_match[subch]  = ret_hit[subch] & {RingSlots{ret_valid[subch]}};
+      fill_match[subch] = ret_match[subch] | fwd_hit[subch] & {RingSlots{fwd_write[subch]}};
+      fill_hit[subch]   = |fill_match[subch];
     end
   end
 
@@ -171,9 +186,8 @@ module lmf_rob_ring
   assign full = &busy;
   assign empty = busy == '0;
 
-  // Drive the registered candidate
+  // Drive the candidate
   assign release_request = release_valid && credits != '0;
-  assign release_no_line = release_entry.no_line;
   assign release_id = release_entry.id;
   assign release_beats = release_entry.beats;
   assign release_last = release_entry.last;
@@ -188,17 +202,40 @@ module lmf_rob_ring
 
   assign match_slot      = index_of(lowest_bit(id_match));
   assign match_any       = |id_match;
-  assign match_releasing = release_grant && release_slot == match_slot;
+  assign match_releasing = release_grant && (id_match & release_onehot) != '0;
 
-  // Look up the successor of the candidate
+  // Read the candidate's payload and successor from the slot arrays
+  // Each bit is a one-hot AND-OR across the slots, written as one reduction per
+  // bit so that synthesis builds a tree rather than a chain.
   always_comb begin
-    release_successor     = '0;
-    release_has_successor = 1'b0;
-    for (int slot = 0; slot < RingSlots; slot++) begin
-      if (release_onehot[slot]) begin
-        release_successor     = release_successor | successor[slot];
-        release_has_successor = release_has_successor | has_successor[slot];
+    logic [RingSlots-1:0] column;
+    for (int bit_index = 0; bit_index < $bits(ring_slot_t); bit_index++) begin
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        column[slot] = slot_entry[slot][bit_index];
       end
+      candidate_entry[bit_index] = |(column & release_onehot);
+    end
+    for (int bit_index = 0; bit_index < RobLineWidth; bit_index++) begin
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        column[slot] = slot_line[slot][bit_index];
+      end
+      release_line[bit_index] = |(column & release_onehot);
+    end
+    for (int bit_index = 0; bit_index < SlotWidth; bit_index++) begin
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        column[slot] = successor[slot][bit_index];
+      end
+      release_successor[bit_index] = |(column & release_onehot);
+    end
+    candidate_error       = |(data_error & release_onehot);
+    release_has_successor = |(has_successor & release_onehot);
+  end
+
+  // Fold a line error into the response
+  always_comb begin
+    release_entry = candidate_entry;
+    if (!release_no_line && candidate_error) begin
+      release_entry.resp = RespSlvErr;
     end
   end
 
@@ -209,12 +246,9 @@ module lmf_rob_ring
     ready_filled = data_ready;
     error_filled = data_error;
     for (int subch = 0; subch < NumSubch; subch++) begin
-      for (int slot = 0; slot < RingSlots; slot++) begin
-        if (fill_match[subch][slot]) begin
-          ready_filled[slot] = 1'b1;
-          error_filled[slot] = fill_error[subch];
-        end
-      end
+      ready_filled = ready_filled | fill_match[subch];
+      error_filled = error_filled & ~fill_match[subch] |
+          ret_match[subch] & {RingSlots{ret_error[subch]}};
     end
 
     // Free the granted slot, whatever older slots still wait
@@ -248,8 +282,17 @@ module lmf_rob_ring
 
   // Pick the next candidate for either grant outcome
   // The pushed slot stays out of the search because its predecessor lookup is
-  // late. It wins when no waiting slot lies between the start and itself. Its line
-  // is not chosen, because the line of a no-line slot is never read.
+  // late. It wins when no waiting slot lies between the start and itself. Only
+  // the slot and the two bits that the read-port arbiter needs are registered.
+  // The rest of the payload is read in the next cycle, so the search result does
+  // not pass through the wide payload select.
+  always_comb begin
+    for (int slot = 0; slot < RingSlots; slot++) begin
+      slot_no_line[slot] = slot_entry[slot].no_line;
+      slot_bank[slot]    = slot_line[slot][BankBit];
+    end
+  end
+
   assign start_next[0] = release_start_mask;
   assign start_next[1] = mask_after(release_onehot);
 
@@ -260,31 +303,10 @@ module lmf_rob_ring
       pushed_first[outcome] = push && push_slot.no_line && pushed_pred[outcome] &&
           (waiting_next[outcome] & ahead_of(start_next[outcome], free_onehot)) == '0;
       valid_next[outcome] = |waiting_next[outcome] || pushed_first[outcome];
-
-      // Select the payload of the found slot
-      found_entry[outcome] = '0;
-      line_next[outcome] = '0;
-      found_error[outcome] = 1'b0;
-      for (int slot = 0; slot < RingSlots; slot++) begin
-        if (first_waiting[outcome][slot]) begin
-          found_entry[outcome] = found_entry[outcome] | slot_entry[slot];
-          line_next[outcome]   = line_next[outcome] | slot_line[slot];
-          found_error[outcome] = found_error[outcome] | error_filled[slot];
-        end
-      end
-      if (!found_entry[outcome].no_line && found_error[outcome]) begin
-        found_entry[outcome].resp = RespSlvErr;
-      end
-
-      if (pushed_first[outcome]) begin
-        slot_next[outcome]   = next_slot;
-        onehot_next[outcome] = free_onehot;
-        entry_next[outcome]  = push_slot;
-      end else begin
-        slot_next[outcome]   = index_of(first_waiting[outcome]);
-        onehot_next[outcome] = first_waiting[outcome];
-        entry_next[outcome]  = found_entry[outcome];
-      end
+      onehot_next[outcome] = pushed_first[outcome] ? free_onehot : first_waiting[outcome];
+      no_line_next[outcome] = pushed_first[outcome] ||
+          (first_waiting[outcome] & slot_no_line) != '0;
+      bank_next[outcome] = (first_waiting[outcome] & slot_bank) != '0;
     end
   end
 
@@ -292,18 +314,16 @@ module lmf_rob_ring
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid      <= 1'b0;
-      release_slot       <= '0;
       release_onehot     <= '0;
-      release_entry      <= '0;
-      release_line       <= '0;
+      release_no_line    <= 1'b0;
+      release_bank       <= 1'b0;
       release_start_mask <= '1;
       credits            <= CreditStart;
     end else begin
       release_valid      <= valid_next[release_grant];
-      release_slot       <= slot_next[release_grant];
       release_onehot     <= onehot_next[release_grant];
-      release_entry      <= entry_next[release_grant];
-      release_line       <= line_next[release_grant];
+      release_no_line    <= no_line_next[release_grant];
+      release_bank       <= bank_next[release_grant];
       release_start_mask <= start_next[release_grant];
       credits            <= credits - credit_t'(release_grant) + credit_t'(credit_return);
     end
@@ -362,10 +382,13 @@ module lmf_rob_ring
   // Assertions
 `ifndef SYNTHESIS
   // Scan the present flags in ring order as a reference for the candidate
+  slot_t                      release_slot;
   logic       [RingSlots-1:0] releasable;
   slot_t                      search_start;
   slot_t                      search_slot;
   ring_slot_t                 search_entry;
+
+  assign release_slot = index_of(release_onehot);
 
   // Advance the reference start past every granted slot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -464,14 +487,16 @@ module lmf_rob_ring
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid == |releasable && (!release_valid || release_slot == search_slot &&
       release_entry == search_entry &&
-      (release_entry.no_line || release_line == slot_line[search_slot])));
+      release_no_line == search_entry.no_line && (release_no_line ||
+      {release_bank, release_line} == slot_line[search_slot])));
 
   one_tail_per_id :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> $onehot0(id_match));
 
   candidate_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid |-> release_onehot == RingSlots'(1) << release_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid ? $onehot(
+      release_onehot
+  ) : release_onehot == '0);
 
   push_behind_released_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
