@@ -83,11 +83,12 @@ module lmf_rob_ring
   logic       [RingSlots-1:0] free_onehot;
   logic       [RingSlots-1:0] id_match;
   logic                       match_any;
-  slot_t                      match_slot;
-  logic                       match_releasing;
 
   // Release candidate registers
   logic                       release_valid;
+  logic                       release_pushed;
+  logic       [RingSlots-1:0] waiting_onehot;
+  logic       [RingSlots-1:0] pushed_onehot;
   logic       [RingSlots-1:0] release_onehot;
 
   // Payload of the candidate, read from the slot arrays
@@ -112,7 +113,6 @@ module lmf_rob_ring
   logic       [RingSlots-1:0] first_waiting         [NumOutcomes];
   logic                       pushed_first          [NumOutcomes];
   logic                       valid_next            [NumOutcomes];
-  logic       [RingSlots-1:0] onehot_next           [NumOutcomes];
   logic                       no_line_next          [NumOutcomes];
   logic                       bank_next             [NumOutcomes];
 
@@ -186,6 +186,8 @@ module lmf_rob_ring
   assign full = &busy;
   assign empty = busy == '0;
 
+  assign release_onehot = release_pushed ? pushed_onehot : waiting_onehot;
+
   // Drive the candidate
   assign release_request = release_valid && credits != '0;
   assign release_id = release_entry.id;
@@ -200,9 +202,7 @@ module lmf_rob_ring
     end
   end
 
-  assign match_slot      = index_of(lowest_bit(id_match));
-  assign match_any       = |id_match;
-  assign match_releasing = release_grant && (id_match & release_onehot) != '0;
+  assign match_any = |id_match;
 
   // Read the candidate's payload and successor from the slot arrays
   // Each bit is a one-hot AND-OR across the slots, written as one reduction per
@@ -285,7 +285,9 @@ module lmf_rob_ring
   // late. It wins when no waiting slot lies between the start and itself. Only
   // the slot and the two bits that the read-port arbiter needs are registered.
   // The rest of the payload is read in the next cycle, so the search result does
-  // not pass through the wide payload select.
+  // not pass through the wide payload select. The search result and the pushed
+  // slot are also registered apart and chosen after the flops, because the ID
+  // lookup of the push is too late to steer all the slot bits.
   always_comb begin
     for (int slot = 0; slot < RingSlots; slot++) begin
       slot_no_line[slot] = slot_entry[slot].no_line;
@@ -303,7 +305,6 @@ module lmf_rob_ring
       pushed_first[outcome] = push && push_slot.no_line && pushed_pred[outcome] &&
           (waiting_next[outcome] & ahead_of(start_next[outcome], free_onehot)) == '0;
       valid_next[outcome] = |waiting_next[outcome] || pushed_first[outcome];
-      onehot_next[outcome] = pushed_first[outcome] ? free_onehot : first_waiting[outcome];
       no_line_next[outcome] = pushed_first[outcome] ||
           (first_waiting[outcome] & slot_no_line) != '0;
       bank_next[outcome] = (first_waiting[outcome] & slot_bank) != '0;
@@ -314,14 +315,18 @@ module lmf_rob_ring
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_valid      <= 1'b0;
-      release_onehot     <= '0;
+      release_pushed     <= 1'b0;
+      waiting_onehot     <= '0;
+      pushed_onehot      <= '0;
       release_no_line    <= 1'b0;
       release_bank       <= 1'b0;
       release_start_mask <= '1;
       credits            <= CreditStart;
     end else begin
       release_valid      <= valid_next[release_grant];
-      release_onehot     <= onehot_next[release_grant];
+      release_pushed     <= pushed_first[release_grant];
+      waiting_onehot     <= first_waiting[release_grant];
+      pushed_onehot      <= free_onehot;
       release_no_line    <= no_line_next[release_grant];
       release_bank       <= bank_next[release_grant];
       release_start_mask <= start_next[release_grant];
@@ -354,10 +359,16 @@ module lmf_rob_ring
         has_successor[next_slot] <= 1'b0;
         is_tail[next_slot]       <= 1'b1;
         bound[next_slot]         <= 1'b0;
-        if (match_any) begin
-          is_tail[match_slot] <= 1'b0;
-          if (!match_releasing) begin
-            has_successor[match_slot] <= 1'b1;
+
+        // Link the old tail of the ID, unless it is released at this edge
+        // The match vector is used as it stands, without encoding it, because an
+        // ID has one tail at most and the ID lookup is late.
+        for (int slot = 0; slot < RingSlots; slot++) begin
+          if (id_match[slot]) begin
+            is_tail[slot] <= 1'b0;
+            if (!(release_grant && release_onehot[slot])) begin
+              has_successor[slot] <= 1'b1;
+            end
           end
         end
       end
@@ -368,8 +379,10 @@ module lmf_rob_ring
   always_ff @(posedge clk) begin
     if (push) begin
       slot_entry[next_slot] <= push_slot;
-      if (match_any) begin
-        successor[match_slot] <= next_slot;
+      for (int slot = 0; slot < RingSlots; slot++) begin
+        if (id_match[slot]) begin
+          successor[slot] <= next_slot;
+        end
       end
     end
     for (int subch = 0; subch < NumSubch; subch++) begin
@@ -383,12 +396,14 @@ module lmf_rob_ring
 `ifndef SYNTHESIS
   // Scan the present flags in ring order as a reference for the candidate
   slot_t                      release_slot;
+  logic                       match_releasing;
   logic       [RingSlots-1:0] releasable;
   slot_t                      search_start;
   slot_t                      search_slot;
   ring_slot_t                 search_entry;
 
   assign release_slot = index_of(release_onehot);
+  assign match_releasing = release_grant && (id_match & release_onehot) != '0;
 
   // Advance the reference start past every granted slot
   always_ff @(posedge clk or negedge rst_n) begin
