@@ -266,14 +266,21 @@ ROB
   last. Each ring compares a written line with the ROB line bound to every
   busy slot and marks the matching slot ready at the edge of the write, so no
   owner table lies between a back-end return and the ring and no cycle is
-  added.
+  added. The returned and the forwarded line of a bank are compared
+  separately, and the back-end return valid only gates the result of the
+  compare.
 
-  The slot offered for release is held with its payload in a candidate
-  register, so the read-port arbiter and the line state start from flops. The
-  next candidate is computed from the flag values about to be loaded, once for
-  a granted and once for a waiting present candidate, and the grant selects
-  between the two at the edge, so a fill or push reaches the candidate at the
-  same edge as it reaches the flags.
+  The slot offered for release is held one-hot in a candidate register, with
+  its ``no_line`` and bank bits, so the read-port arbiter starts from flops.
+  The ID, beats, last flag, response and line are read from the slot arrays
+  through a one-hot select in the cycle in which the slot is offered, because
+  those arrays are registers too. The next candidate is computed from the flag
+  values about to be loaded, once for a granted and once for a waiting present
+  candidate, and the grant selects between the two at the edge, so a fill or
+  push reaches the candidate at the same edge as it reaches the flags. A slot
+  pushed with ``no_line`` that wins at once is registered apart from the
+  search result and chosen after the flops, because the ID lookup of the push
+  settles too late to steer every slot bit.
 
   A slot is busy from its push but holds a line only from its bind edge, and a
   reused slot still holds the line of its last occupant until then. Each slot
