@@ -20,15 +20,23 @@ set_input_delay -clock clk -min [expr {0.05 * $clk_period}] $data_inputs
 set_output_delay -clock clk -max [expr {0.30 * $clk_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {0.05 * $clk_period}] [all_outputs]
 
-# Asynchronous reset
-# rst_n is asserted at any time and reaches only the clear pins of the reset
-# synchronizer, whose chain retimes the release, so no path from it is timed.
+# Reset
+# Where the design holds the reset synchronizer (lmf_top, lmf_top_min), rst_n is
+# the raw asynchronous reset. It reaches only the synchronizer's clear pins and
+# the chain retimes its release, so no path from it is timed. A unit's rst_n is
+# the synchronizer's output, launched by a flop at the top, so it is timed like
+# any other input.
 set_input_delay -clock clk -max [expr {0.30 * $clk_period}] [get_ports rst_n]
 set_input_delay -clock clk -min [expr {0.05 * $clk_period}] [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
 
-# The synchronized reset drives thousands of clear pins on one net that is only
-# buffered in layout, so before placement its recovery check would be a fiction.
-# Only data pins are timed here, and recovery must be signed off after the reset
-# tree is built.
-set_false_path -to [all_registers -async_pins]
+# Recovery and removal
+# Synthesis sees the synchronized reset as one unbuffered net to thousands of
+# clear pins, so a recovery check there would be a fiction and only data pins
+# are timed. The layout flow (which defines RESULTS_DIR) buffers that net during
+# placement and times the routed design, so it checks recovery and removal.
+if {![info exists ::env(RESULTS_DIR)]} {
+  set_false_path -to [all_registers -async_pins]
+}
