@@ -16,8 +16,9 @@ TOPS := lmf_top lmf_top_min
 include tools/flow.mk
 include tools/synth.mk
 include tools/equiv.mk
+include tools/pnr.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth mutants equiv clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth mutants equiv pnr clean
 
 all: lint test elab
 
@@ -78,6 +79,12 @@ synth:
 	  echo "synth: $$top"; \
 	  $(call synth_top,$$top,$(OUT)/synth/$$top) || exit 1; \
 	done
+
+# Place and route every unit, or UNIT alone, outside CI
+pnr:
+	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(call pnr_unit,$$unit,$(OUT)/pnr/$$unit) || status=1; \
+	done; exit $$status
 
 # Planted one-line faults against their tests
 mutants:
