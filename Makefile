@@ -12,6 +12,12 @@ TB_F := dv/tb/tb.f
 MODEL_C := $(filter-out dv/model/test_%,$(wildcard dv/model/*.c))
 SUITE := dv/tests/suite.txt
 TOPS := lmf_top lmf_top_min
+UNIT ?=
+
+# Units of each build that hold logic, laid out one at a time
+PNR_UNITS := lmf_csr lmf_qos lmf_coh_port lmf_axi_port lmf_subch lmf_rob
+PNR_UNITS_MIN := lmf_csr lmf_axi_port lmf_subch lmf_rob
+pnr_min = $(filter min,$(BUILD))
 
 include tools/flow.mk
 include tools/synth.mk
@@ -80,10 +86,11 @@ synth:
 	  $(call synth_top,$$top,$(OUT)/synth/$$top) || exit 1; \
 	done
 
-# Place and route every unit, or UNIT alone, outside CI
+# Place and route every unit of the build, or UNIT alone, outside CI
 pnr:
-	@status=0; for unit in $(or $(UNIT),$(PNR_UNITS)); do \
-	  $(call pnr_unit,$$unit,$(OUT)/pnr/$$unit) || status=1; \
+	@status=0; for unit in $(or $(UNIT),$(if $(pnr_min),$(PNR_UNITS_MIN),$(PNR_UNITS))); do \
+	  $(call pnr_unit,$$unit,$(OUT)/pnr/$${unit}$(if $(pnr_min),_min),$(if $(pnr_min),Cfg=lmf_pkg::LmfCfgMin)) \
+	    || status=1; \
 	done; exit $$status
 
 # Planted one-line faults against their tests

@@ -105,6 +105,7 @@ def main():
         sys.exit("usage: pnr_report.py UNIT_DIR UNIT")
     unit_dir = Path(sys.argv[1])
     unit = sys.argv[2]
+    label = unit_dir.resolve().name
     reports = unit_dir / "reports" / "asap7" / unit / "base"
     logs = unit_dir / "logs" / "asap7" / unit / "base"
     final = logs / "6_report.json"
@@ -128,7 +129,7 @@ def main():
                     raise ReportError(f"{stem}: worst endpoint {min(violators)} but worst path {worst}")
                 timing[corner, check] = (worst, sum(violators), len(violators))
     except ReportError as error:
-        print(f"pnr: {unit}: FAIL: {error}")
+        print(f"pnr: {label}: FAIL: {error}")
         sys.exit(1)
 
     # Apply the pass criteria
@@ -152,7 +153,7 @@ def main():
           f"{'nets':>7} {'open':>4} {'drc':>4} "
           f"{'WC_setup':>8} {'WC_s_tns':>10} {'WC_hold':>8} {'WC_h_tns':>10} "
           f"{'BC_setup':>8} {'BC_s_tns':>10} {'BC_hold':>8} {'BC_h_tns':>10}  result")
-    print(f"pnr: {unit:<15} {cells:>7} {macros:>6} {area:>9.1f} {utilization:>5.2f} {seconds:>5} "
+    print(f"pnr: {label:<15} {cells:>7} {macros:>6} {area:>9.1f} {utilization:>5.2f} {seconds:>5} "
           f"{nets:>7} {unrouted:>4} {drc:>4} "
           f"{slack('WC', 'setup')} {slack('WC', 'hold')} {slack('BC', 'setup')} {slack('BC', 'hold')}  "
           f"{verdict}{': ' + ', '.join(failures) if failures else ''}")
