@@ -31,3 +31,10 @@ set handle [open $report_dir/6_routed_nets.rpt w]
 puts $handle "signal nets $signal_nets"
 puts $handle "unrouted nets $unrouted_nets"
 close $handle
+
+# Check that every port has min and max delays and every endpoint is timed
+set complete [check_setup -verbose -no_input_delay -no_output_delay -no_clock \
+  -unconstrained_endpoints -loops]
+set handle [open $report_dir/6_constraints.rpt w]
+puts $handle "constraint check [expr {$complete ? "passed" : "failed"}]"
+close $handle

@@ -71,6 +71,16 @@ def routed_nets(path):
     return counts["signal"], counts["unrouted"]
 
 
+def constraints_complete(path):
+    lines = read_lines(path)
+    if len(lines) != 1:
+        raise ReportError(f"{path}: expected one line")
+    match = re.match(r"^constraint check (passed|failed)$", lines[0])
+    if not match:
+        raise ReportError(f"{path}:1: unparsed line: {lines[0]}")
+    return match.group(1) == "passed"
+
+
 def drc_count(path, metrics_path):
     count = 0
     for number, line in enumerate(read_lines(path), 1):
@@ -118,6 +128,7 @@ def main():
         utilization = float(metric(final, "finish__design__instance__utilization"))
         seconds = run_time(unit_dir / "seconds")
         nets, unrouted = routed_nets(reports / "6_routed_nets.rpt")
+        constrained = constraints_complete(reports / "6_constraints.rpt")
         drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.json")
         timing = {}
         for corner in CORNERS:
@@ -134,6 +145,8 @@ def main():
 
     # Apply the pass criteria
     failures = []
+    if not constrained:
+        failures.append("ports without min and max delays, or untimed endpoints")
     if unrouted:
         failures.append(f"{unrouted} unrouted nets")
     if drc:
