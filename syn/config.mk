@@ -31,5 +31,5 @@ export MACRO_PLACE_HALO = 2 2
 # Timing repair
 export TNS_END_PERCENT = 100
 
-# Slack by corner and unrouted nets, after the flow's own final report
+# Slack by corner, unrouted nets and constraint gaps, after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/pnr_checks.tcl
