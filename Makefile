@@ -12,13 +12,20 @@ TB_F := dv/tb/tb.f
 MODEL_C := $(filter-out dv/model/test_%,$(wildcard dv/model/*.c))
 SUITE := dv/tests/suite.txt
 TOPS := lmf_top lmf_top_min
+UNIT ?=
+
+# Units of each build that hold logic, laid out one at a time
+PNR_UNITS := lmf_csr lmf_qos lmf_coh_port lmf_axi_port lmf_subch lmf_rob
+PNR_UNITS_MIN := lmf_csr lmf_axi_port lmf_subch lmf_rob
+pnr_min = $(filter min,$(BUILD))
 
 include tools/flow.mk
 include tools/synth.mk
 include tools/equiv.mk
 include tools/gate.mk
+include tools/pnr.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth gate $(addprefix gate-,$(TOPS)) mutants equiv clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth gate $(addprefix gate-,$(TOPS)) mutants equiv pnr clean
 
 all: lint test elab
 
@@ -92,6 +99,13 @@ $(addprefix gate-,$(TOPS)): gate-%:
 	  echo "gate: $* test $$test seed $(SEED)"; \
 	  $(call gate_test,$*,$$test,$(SEED),$(OUT)/gate/$*.$$test.$(SEED).log) || exit 1; \
 	done
+
+# Place and route every unit of the build, or UNIT alone, outside CI
+pnr:
+	@status=0; for unit in $(or $(UNIT),$(if $(pnr_min),$(PNR_UNITS_MIN),$(PNR_UNITS))); do \
+	  $(call pnr_unit,$$unit,$(OUT)/pnr/$${unit}$(if $(pnr_min),_min),$(if $(pnr_min),Cfg=lmf_pkg::LmfCfgMin)) \
+	    || status=1; \
+	done; exit $$status
 
 # Planted one-line faults against their tests
 mutants:
