@@ -1,8 +1,8 @@
 # Synthesis of one top with gatesyn
 #
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC PLATFORM_DIR OUT_DIR THREADS
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC PLATFORM_DIR OUT_DIR THREADS [STAGES_DIR]
 
-lassign $argv top file_list sdc_file platform_dir out_dir threads
+lassign $argv top file_list sdc_file platform_dir out_dir threads stages_dir
 if {$threads eq ""} {
   set threads 4
 }
@@ -49,8 +49,15 @@ puts "synth: $top: constraints $sdc_file"
 read_sdc $sdc_file
 set clk_period [get_property [get_clocks clk] period]
 
-puts "synth: $top: synthesizing"
-synthesize
+# Keep the stages for the equivalence check when a folder is given
+if {$stages_dir eq ""} {
+  puts "synth: $top: synthesizing"
+  synthesize
+} else {
+  puts "synth: $top: synthesizing, stages in $stages_dir"
+  file mkdir $stages_dir
+  synthesize -stages $stages_dir
+}
 
 # Write reports and netlist
 puts "synth: $top: writing reports to $out_dir"
