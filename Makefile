@@ -17,7 +17,8 @@ include tools/flow.mk
 include tools/synth.mk
 include tools/equiv.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth mutants equiv clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth mutants equiv \
+  synth-equiv pnr-equiv clean
 
 all: lint test elab
 
@@ -86,6 +87,28 @@ mutants:
 # Prove UNIT of this folder equal to the one in GOLDEN
 equiv:
 	@$(call equiv_unit,$(UNIT),$(GOLDEN),$(OUT)/equiv/$(UNIT))
+
+# Prove each unit's synthesized netlist equal to its RTL, outside CI
+synth-equiv:
+	@mkdir -p $(OUT)/synth-equiv
+	@failed=0; for unit in $(or $(UNIT),$(EQUIV_UNITS)); do \
+	  rm -f $(OUT)/synth-equiv/$$unit/result.txt; \
+	  echo "equiv: $$unit synthesizing"; \
+	  { $(call equiv_rebuild,$$unit,$(OUT)/synth-equiv/$$unit/synth) && \
+	    $(call equiv_check,$$unit,$(OUT)/synth-equiv/$$unit/synth/$$unit.v,$(OUT)/synth-equiv/$$unit/synth/stages,$(OUT)/synth-equiv/$$unit); } || \
+	    failed=1; \
+	done; \
+	$(call equiv_table,$(OUT)/synth-equiv,$(or $(UNIT),$(EQUIV_UNITS))); exit $$failed
+
+# Prove each routed netlist in PNR_DIR equal to its RTL, outside CI
+pnr-equiv:
+	@mkdir -p $(OUT)/pnr-equiv
+	@units="$(or $(UNIT),$(notdir $(patsubst %/,%,$(wildcard $(PNR_DIR)/lmf_*/))))"; \
+	if [ -z "$$units" ]; then echo "equiv: no units in $(PNR_DIR)"; exit 1; fi; \
+	failed=0; for unit in $$units; do \
+	  $(call equiv_routed,$$unit,$(OUT)/pnr-equiv/$$unit) || failed=1; \
+	done; \
+	$(call equiv_table,$(OUT)/pnr-equiv,$$units); exit $$failed
 
 # Ordering models, outside CI
 model:
