@@ -2,6 +2,7 @@
 """Netlist copy without physical-only cells."""
 
 import argparse
+import gzip
 import re
 import sys
 from collections import Counter
@@ -61,11 +62,39 @@ def statements(text):
         raise NetlistError(f"statement not ended: {' '.join(current[:4])}")
 
 
+def def_masters(path):
+    """Count the components of a DEF file by master."""
+    masters = Counter()
+    inside = False
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split()
+            if words[:1] == ["COMPONENTS"]:
+                inside = True
+            elif words[:2] == ["END", "COMPONENTS"]:
+                return masters
+            elif inside and words[:1] == ["-"]:
+                masters[words[2]] += 1
+    raise NetlistError(f"{path}: no complete COMPONENTS section")
+
+
+def liberty_cells(paths):
+    """Names of the cells of Liberty files, plain or gzipped."""
+    names = set()
+    for path in paths:
+        opener = gzip.open if path.endswith(".gz") else open
+        with opener(path, "rt", encoding="utf-8") as handle:
+            names.update(re.findall(r"^\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)", handle.read(), re.M))
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist")
     parser.add_argument("copy")
     parser.add_argument("--report", help="file for the counts of dropped cells")
+    parser.add_argument("--def", dest="def_file", help="placed design to hold the netlist against")
+    parser.add_argument("--liberty", nargs="+", default=[], help="cells with a function")
     options = parser.parse_args()
 
     with open(options.netlist, encoding="utf-8") as handle:
@@ -89,7 +118,20 @@ def main():
                 cuts.append((start, end))
             else:
                 kept[words[0]] += 1
-    except NetlistError as error:
+
+        # Check that the netlist holds every cell of the layout with a function
+        left_out = Counter()
+        if options.def_file:
+            functional = liberty_cells(options.liberty)
+            if not functional:
+                raise NetlistError("no Liberty cells to tell functional cells apart")
+            written = kept + dropped
+            for master, count in sorted(def_masters(options.def_file).items()):
+                if master not in written and master not in functional:
+                    left_out[master] = count
+                elif written[master] != count:
+                    raise NetlistError(f"{count} {master} in the layout, {written[master]} in the netlist")
+    except (NetlistError, OSError) as error:
         print(f"strip: {options.netlist}: {error}", file=sys.stderr)
         return 1
 
@@ -110,6 +152,9 @@ def main():
     total = sum(kept.values()) + sum(dropped.values())
     print(f"strip: {total} cells, {sum(kept.values())} kept, {sum(dropped.values())} dropped"
           + (f" ({', '.join(lines)})" if lines else ""))
+    if options.def_file:
+        print(f"strip: {sum(left_out.values())} cells of the layout without a function are not in the"
+              f" netlist ({', '.join(f'{cell} {count}' for cell, count in sorted(left_out.items()))})")
     return 0
 
 
