@@ -59,18 +59,21 @@ equiv_rebuild = (rm -rf $(2) && mkdir -p $(2) && \
     $(SYNTH_THREADS) $(abspath $(2))/stages > $(2)/synth.log 2>&1 || \
   { echo "equiv: $(1) could not be synthesized, see $(2)/synth.log"; exit 1; })
 
-# equiv_check TOP,NETLIST,STAGES,WORK_DIR
+# equiv_check TOP,NETLIST,STAGES,WORK_DIR[,DEF]
 # Prove NETLIST equal to the RTL of TOP in this folder and write one line to WORK_DIR/result.txt.
 # Cells that connect no pin (tap, fill and decap cells) are dropped from the copy that is proved.
+# Every cell of the DEF that has a function must be in the netlist.
 equiv_check = (rm -rf $(4)/in && mkdir -p $(4)/in && \
   $(SYNTHESIS) ref --top $(1) --empty-blackboxes --findings $(4)/findings.txt -o $(4)/in/gold.v \
     syn/macros.v $$(cat $(RTL_F)) > $(4)/ref.log 2>&1 || \
     { echo "equiv: $(1) reference could not be written, see $(4)/ref.log"; exit 1; }; \
-  python3 syn/strip_physical_cells.py $(2) $(4)/in/net.v --report $(4)/dropped.txt > $(4)/strip.log || \
+  python3 syn/strip_physical_cells.py $(2) $(4)/in/net.v --report $(4)/dropped.txt \
+    $(if $(5),--def $(5) --liberty $(EQUIV_LIBS)) > $(4)/strip.log 2>&1 || \
     { echo "equiv: $(1) netlist could not be read, see $(4)/strip.log"; exit 1; }; \
   cp -rl $(3) $(4)/in/st 2>/dev/null || cp -r $(3) $(4)/in/st; \
-  kept=$$(awk 'NR == 1 {print $$4}' $(4)/strip.log); dropped=$$(awk 'NR == 1 {print $$6}' $(4)/strip.log); \
-  echo "equiv: $(1) $$kept cells, $$dropped without pins dropped, proving"; \
+  kept=$$(awk 'NR == 1 {print $$4}' $(4)/strip.log); \
+  dropped=$$(awk 'NR == 1 {n = $$6} NR == 2 {n += $$2} END {print n}' $(4)/strip.log); \
+  echo "equiv: $(1) $$kept cells, $$dropped tap, fill and decap cells left out, proving"; \
   start=$$(date +%s); \
   (cd $(4) && $(call equiv_write_job,$(1)) && echo "threads: $(EQUIV_THREADS)" >> job.yaml && \
     $(EQUIVALENCE) --config job.yaml > run.log 2>&1); \
@@ -82,7 +85,7 @@ equiv_check = (rm -rf $(4)/in && mkdir -p $(4)/in && \
   exit $$status)
 
 # equiv_table DIR,UNITS
-equiv_table = { printf "%-16s %8s %8s %6s  %s\n" unit cells dropped time result; \
+equiv_table = { printf "%-16s %8s %8s %6s  %s\n" unit cells physical time result; \
   for unit in $(2); do cat $(1)/$$unit/result.txt 2>/dev/null || \
     printf "%-16s %8s %8s %6s  %s\n" $$unit - - - "no result"; done; } > $(1)/results.txt; \
   cat $(1)/results.txt
@@ -105,4 +108,4 @@ equiv_routed = (rm -rf $(2) && mkdir -p $(2) && \
     cmp -s $(2)/synth/$(1).v $$laid || { echo "equiv: $(1) rebuilt netlist differs from $$laid"; \
       printf "%-16s %8s %8s %6s  %s\n" $(1) - - - "no hints" > $(2)/result.txt; exit 1; }; fi; \
   echo "equiv: $(1) routed netlist $$routed, stages $$stages"; \
-  $(call equiv_check,$(1),$$routed,$$stages,$(2)))
+  $(call equiv_check,$(1),$$routed,$$stages,$(2),$$(dirname $$routed)/6_final.def))
