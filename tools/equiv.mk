@@ -11,6 +11,7 @@ EQUIV_PARAMS ?=
 equiv_lib_list = $(patsubst %,'%'$(comma),$(wordlist 2,99,$(EQUIV_LIBS))) '$(firstword $(EQUIV_LIBS))'
 comma := ,
 
+# equiv_write_job TOP[,MODE,WALL]
 # Write the job of one unit, the reference against the netlist, both from reset
 # (a unit without a reset is compared from any start state)
 equiv_write_job = { \
@@ -20,12 +21,12 @@ equiv_write_job = { \
   echo "verilog_design1_top: '$(1)'"; \
   echo "verilog_design2_top: '$(1)'"; \
   echo "liberty_files: [$(equiv_lib_list)]"; \
-  $(if $(EQUIV_RESET),echo "mode: reset"; echo "reset: {$(EQUIV_RESET): 0}"; echo "reset_cycles: 1";,echo "mode: replace";) \
+  $(if $(EQUIV_RESET),echo "mode: $(or $(2),reset)"; echo "reset: {$(EQUIV_RESET): 0}"; echo "reset_cycles: 1";,echo "mode: replace";) \
   echo "golden_x: free"; \
   echo "coarse_cells: true"; \
   echo "clock: ['clk']"; \
   echo "hints: ['in/st']"; \
-  echo "budget_wall_s: $(EQUIV_WALL)"; \
+  echo "budget_wall_s: $(or $(3),$(EQUIV_WALL))"; \
   echo "report_json: report.json"; \
   echo "log_file: eqcheck.log"; } > job.yaml
 
@@ -51,6 +52,7 @@ EQUIV_UNITS := lmf_axi_port lmf_coh_port lmf_admit lmf_hazard lmf_wbuf lmf_bank_
   lmf_rob lmf_qos lmf_csr lmf_subch
 PNR_DIR ?= $(OUT)/pnr
 EQUIV_THREADS ?= 2
+NETLIST_EQUIV_WALL ?= 1800
 
 # equiv_rebuild TOP,DIR
 # Synthesize TOP as the layout does, with the stages of the run in DIR/stages.
@@ -63,6 +65,9 @@ equiv_rebuild = (rm -rf $(2) && mkdir -p $(2) && \
 # Prove NETLIST equal to the RTL of TOP in this folder and write one line to WORK_DIR/result.txt.
 # Cells that connect no pin (tap, fill and decap cells) are dropped from the copy that is proved.
 # Every cell of the DEF that has a function must be in the netlist.
+# The job runs in mode replace after one reset cycle. Synthesis ties a bit of unreset storage
+# that is only ever written with a constant to that constant, and an empty FIFO shows it at its
+# output, so the RTL must be allowed to power up in whichever state matches the netlist.
 equiv_check = (rm -rf $(4)/in && mkdir -p $(4)/in && \
   $(SYNTHESIS) ref --top $(1) --empty-blackboxes --findings $(4)/findings.txt -o $(4)/in/gold.v \
     syn/macros.v $$(cat $(RTL_F)) > $(4)/ref.log 2>&1 || \
@@ -75,7 +80,8 @@ equiv_check = (rm -rf $(4)/in && mkdir -p $(4)/in && \
   dropped=$$(awk 'NR == 1 {n = $$6} NR == 2 {n += $$2} END {print n}' $(4)/strip.log); \
   echo "equiv: $(1) $$kept cells, $$dropped tap, fill and decap cells left out, proving"; \
   start=$$(date +%s); \
-  (cd $(4) && $(call equiv_write_job,$(1)) && echo "threads: $(EQUIV_THREADS)" >> job.yaml && \
+  (cd $(4) && $(call equiv_write_job,$(1),replace,$(NETLIST_EQUIV_WALL)) && \
+    echo "threads: $(EQUIV_THREADS)" >> job.yaml && \
     $(EQUIVALENCE) --config job.yaml > run.log 2>&1); \
   status=$$?; seconds=$$(( $$(date +%s) - start )); \
   case $$status in 0) result=equivalent;; 1) result=differs;; *) result="no answer (status $$status)";; esac; \
