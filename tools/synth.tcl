@@ -1,8 +1,8 @@
 # Synthesis of one top with gatesyn
 #
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC PLATFORM_DIR OUT_DIR THREADS [STAGES_DIR]
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC PLATFORM_DIR OUT_DIR THREADS [PARAMETERS]
 
-lassign $argv top file_list sdc_file platform_dir out_dir threads stages_dir
+lassign $argv top file_list sdc_file platform_dir out_dir threads parameters
 if {$threads eq ""} {
   set threads 4
 }
@@ -41,7 +41,11 @@ close $list_handle
 puts "synth: $top: [llength $sources] source files"
 
 # Keep register polarity so that equivalence checks can pair registers
-read_rtl -top $top -ignore_assertions $sources
+set parameter_options {}
+foreach assignment $parameters {
+  lappend parameter_options -parameter $assignment
+}
+read_rtl -top $top {*}$parameter_options -ignore_assertions $sources
 set_design_rules -same_polarity -no_loops
 set_thread_count $threads
 
