@@ -53,7 +53,8 @@ puts "synth: $top: constraints $sdc_file"
 read_sdc $sdc_file
 set clk_period [get_property [get_clocks clk] period]
 
-# Keep the stages for the equivalence check when a folder is given
+# Keep the stages for the equivalence check when an eighth argument names a folder
+set stages_dir [lindex $argv 7]
 if {$stages_dir eq ""} {
   puts "synth: $top: synthesizing"
   synthesize
