@@ -53,41 +53,45 @@ EQUIV_UNITS := lmf_axi_port lmf_coh_port lmf_admit lmf_hazard lmf_wbuf lmf_bank_
 PNR_DIR ?= $(OUT)/pnr
 EQUIV_THREADS ?= 2
 NETLIST_EQUIV_WALL ?= 1800
+EQUIV_MIN_PARAMS := Cfg=lmf_pkg::LmfCfgMin
 
-# equiv_rebuild TOP,DIR
-# Synthesize TOP as the layout does, with the stages of the run in DIR/stages.
-equiv_rebuild = (rm -rf $(2) && mkdir -p $(2) && \
-  $(SYNTHESIS) tools/synth.tcl $(1) $(RTL_F) $(SYNTH_SDC) $(SYNTH_PLATFORM) $(abspath $(2)) \
-    $(SYNTH_THREADS) $(abspath $(2))/stages > $(2)/synth.log 2>&1 || \
-  { echo "equiv: $(1) could not be synthesized, see $(2)/synth.log"; exit 1; })
+# Set top and params from the unit name, where NAME_min is the unit of the min build
+equiv_unit_top = top=$${unit%_min}; params=; [ "$$top" = "$$unit" ] || params="$(EQUIV_MIN_PARAMS)"
 
-# equiv_check TOP,NETLIST,STAGES,WORK_DIR[,DEF]
-# Prove NETLIST equal to the RTL of TOP in this folder and write one line to WORK_DIR/result.txt.
+# equiv_rebuild DIR
+# Synthesize the unit as the layout does, with the stages of the run in DIR/stages.
+equiv_rebuild = (rm -rf $(1) && mkdir -p $(1) && \
+  $(SYNTHESIS) tools/synth.tcl $$top $(RTL_F) $(SYNTH_SDC) $(SYNTH_PLATFORM) $(abspath $(1)) \
+    $(SYNTH_THREADS) "$$params" $(abspath $(1))/stages > $(1)/synth.log 2>&1 || \
+  { echo "equiv: $$unit could not be synthesized, see $(1)/synth.log"; exit 1; })
+
+# equiv_check NETLIST,STAGES,WORK_DIR[,DEF]
+# Prove NETLIST equal to the RTL of the unit in this folder and write one line to WORK_DIR/result.txt.
 # Cells that connect no pin (tap, fill and decap cells) are dropped from the copy that is proved.
 # Every cell of the DEF that has a function must be in the netlist.
 # The job runs in mode replace after one reset cycle. Synthesis ties a bit of unreset storage
 # that is only ever written with a constant to that constant, and an empty FIFO shows it at its
 # output, so the RTL must be allowed to power up in whichever state matches the netlist.
-equiv_check = (rm -rf $(4)/in && mkdir -p $(4)/in && \
-  $(SYNTHESIS) ref --top $(1) --empty-blackboxes --findings $(4)/findings.txt -o $(4)/in/gold.v \
-    syn/macros.v $$(cat $(RTL_F)) > $(4)/ref.log 2>&1 || \
-    { echo "equiv: $(1) reference could not be written, see $(4)/ref.log"; exit 1; }; \
-  python3 syn/strip_physical_cells.py $(2) $(4)/in/net.v --report $(4)/dropped.txt \
-    $(if $(5),--def $(5) --liberty $(EQUIV_LIBS)) > $(4)/strip.log 2>&1 || \
-    { echo "equiv: $(1) netlist could not be read, see $(4)/strip.log"; exit 1; }; \
-  cp -rl $(3) $(4)/in/st 2>/dev/null || cp -r $(3) $(4)/in/st; \
-  kept=$$(awk 'NR == 1 {print $$4}' $(4)/strip.log); \
-  dropped=$$(awk 'NR == 1 {n = $$6} NR == 2 {n += $$2} END {print n}' $(4)/strip.log); \
-  echo "equiv: $(1) $$kept cells, $$dropped tap, fill and decap cells left out, proving"; \
+equiv_check = (rm -rf $(3)/in && mkdir -p $(3)/in && \
+  $(SYNTHESIS) ref --top $$top $$(for p in $$params; do printf -- '-G %s ' "$$p"; done) --empty-blackboxes \
+    --findings $(3)/findings.txt -o $(3)/in/gold.v syn/macros.v $$(cat $(RTL_F)) > $(3)/ref.log 2>&1 || \
+    { echo "equiv: $$unit reference could not be written, see $(3)/ref.log"; exit 1; }; \
+  python3 syn/strip_physical_cells.py $(1) $(3)/in/net.v --report $(3)/dropped.txt \
+    $(if $(4),--def $(4) --liberty $(EQUIV_LIBS)) > $(3)/strip.log 2>&1 || \
+    { echo "equiv: $$unit netlist could not be read, see $(3)/strip.log"; exit 1; }; \
+  cp -rl $(2) $(3)/in/st 2>/dev/null || cp -r $(2) $(3)/in/st; \
+  kept=$$(awk 'NR == 1 {print $$4}' $(3)/strip.log); \
+  dropped=$$(awk 'NR == 1 {n = $$6} NR == 2 {n += $$2} END {print n}' $(3)/strip.log); \
+  echo "equiv: $$unit $$kept cells, $$dropped tap, fill and decap cells left out, proving"; \
   start=$$(date +%s); \
-  (cd $(4) && $(call equiv_write_job,$(1),replace,$(NETLIST_EQUIV_WALL)) && \
+  (cd $(3) && $(call equiv_write_job,$$top,replace,$(NETLIST_EQUIV_WALL)) && \
     echo "threads: $(EQUIV_THREADS)" >> job.yaml && \
     $(EQUIVALENCE) --config job.yaml > run.log 2>&1); \
   status=$$?; seconds=$$(( $$(date +%s) - start )); \
   case $$status in 0) result=equivalent;; 1) result=differs;; *) result="no answer (status $$status)";; esac; \
-  grep -h "Verdict" $(4)/run.log | tail -1; \
-  echo "equiv: $(1) $$result in $$seconds s"; \
-  printf "%-16s %8s %8s %6s  %s\n" $(1) $$kept $$dropped $$seconds "$$result" > $(4)/result.txt; \
+  grep -h "Verdict" $(3)/run.log | tail -1; \
+  echo "equiv: $$unit $$result in $$seconds s"; \
+  printf "%-16s %8s %8s %6s  %s\n" $$unit $$kept $$dropped $$seconds "$$result" > $(3)/result.txt; \
   exit $$status)
 
 # equiv_table DIR,UNITS
@@ -96,22 +100,23 @@ equiv_table = { printf "%-16s %8s %8s %6s  %s\n" unit cells physical time result
     printf "%-16s %8s %8s %6s  %s\n" $$unit - - - "no result"; done; } > $(1)/results.txt; \
   cat $(1)/results.txt
 
-# equiv_routed TOP,WORK_DIR
+# equiv_routed WORK_DIR
 # The hints must come from the synthesis run that the layout read. Its own stages are taken where
 # the layout kept them. Otherwise the unit is synthesized again, which gives the same netlist byte
 # for byte from the same inputs, and the rebuild counts only if it matches the one laid out.
-equiv_routed = (rm -rf $(2) && mkdir -p $(2) && \
-  routed=$$(find $(PNR_DIR)/$(1) -path '*/base/6_final.v' 2>/dev/null | head -1); \
-  laid=$$(find $(PNR_DIR)/$(1) -path '*/base/1_2_yosys.v' 2>/dev/null | head -1); \
+equiv_routed = (rm -rf $(1) && mkdir -p $(1) && \
+  routed=$$(find $(PNR_DIR)/$$unit -path '*/base/6_final.v' 2>/dev/null | head -1); \
+  laid=$$(find $(PNR_DIR)/$$unit -path '*/base/1_2_yosys.v' 2>/dev/null | head -1); \
   if [ -z "$$routed" ] || [ -z "$$laid" ]; then \
-    echo "equiv: $(1) has no routed netlist in $(PNR_DIR)/$(1)"; \
-    printf "%-16s %8s %8s %6s  %s\n" $(1) - - - "missing netlist" > $(2)/result.txt; exit 1; fi; \
-  hints=$$(find $(PNR_DIR)/$(1) -name hints.lec 2>/dev/null | head -1); \
+    echo "equiv: $$unit has no routed netlist in $(PNR_DIR)/$$unit"; \
+    printf "%-16s %8s %8s %6s  %s\n" $$unit - - - "missing netlist" > $(1)/result.txt; exit 1; fi; \
+  hints=$$(find $(PNR_DIR)/$$unit -name hints.lec 2>/dev/null | head -1); \
   if [ -n "$$hints" ]; then stages=$$(dirname $$hints); else \
-    stages=$(2)/synth/stages; \
-    echo "equiv: $(1) synthesizing again for the stages"; \
-    $(call equiv_rebuild,$(1),$(2)/synth) || exit 1; \
-    cmp -s $(2)/synth/$(1).v $$laid || { echo "equiv: $(1) rebuilt netlist differs from $$laid"; \
-      printf "%-16s %8s %8s %6s  %s\n" $(1) - - - "no hints" > $(2)/result.txt; exit 1; }; fi; \
-  echo "equiv: $(1) routed netlist $$routed, stages $$stages"; \
-  $(call equiv_check,$(1),$$routed,$$stages,$(2),$$(dirname $$routed)/6_final.def))
+    stages=$(1)/synth/stages; \
+    echo "equiv: $$unit synthesizing again for the stages"; \
+    $(call equiv_rebuild,$(1)/synth) || exit 1; \
+    cmp -s $(1)/synth/$$top.v $$laid || { \
+      echo "equiv: $$unit synthesized again differs from $$laid, so the RTL or constraints have changed"; \
+      printf "%-16s %8s %8s %6s  %s\n" $$unit - - - "no hints" > $(1)/result.txt; exit 1; }; fi; \
+  echo "equiv: $$unit routed netlist $$routed, stages $$stages"; \
+  $(call equiv_check,$$routed,$$stages,$(1),$$(dirname $$routed)/6_final.def))
