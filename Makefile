@@ -106,10 +106,11 @@ equiv:
 synth-equiv:
 	@mkdir -p $(OUT)/synth-equiv
 	@failed=0; for unit in $(or $(UNIT),$(EQUIV_UNITS)); do \
+	  $(equiv_unit_top); \
 	  rm -f $(OUT)/synth-equiv/$$unit/result.txt; \
 	  echo "equiv: $$unit synthesizing"; \
-	  { $(call equiv_rebuild,$$unit,$(OUT)/synth-equiv/$$unit/synth) && \
-	    $(call equiv_check,$$unit,$(OUT)/synth-equiv/$$unit/synth/$$unit.v,$(OUT)/synth-equiv/$$unit/synth/stages,$(OUT)/synth-equiv/$$unit); } || \
+	  { $(call equiv_rebuild,$(OUT)/synth-equiv/$$unit/synth) && \
+	    $(call equiv_check,$(OUT)/synth-equiv/$$unit/synth/$$top.v,$(OUT)/synth-equiv/$$unit/synth/stages,$(OUT)/synth-equiv/$$unit); } || \
 	    failed=1; \
 	done; \
 	$(call equiv_table,$(OUT)/synth-equiv,$(or $(UNIT),$(EQUIV_UNITS))); exit $$failed
@@ -120,7 +121,8 @@ pnr-equiv:
 	@units="$(or $(UNIT),$(notdir $(patsubst %/,%,$(wildcard $(PNR_DIR)/lmf_*/))))"; \
 	if [ -z "$$units" ]; then echo "equiv: no units in $(PNR_DIR)"; exit 1; fi; \
 	failed=0; for unit in $$units; do \
-	  $(call equiv_routed,$$unit,$(OUT)/pnr-equiv/$$unit) || failed=1; \
+	  $(equiv_unit_top); \
+	  $(call equiv_routed,$(OUT)/pnr-equiv/$$unit) || failed=1; \
 	done; \
 	$(call equiv_table,$(OUT)/pnr-equiv,$$units); exit $$failed
 
