@@ -108,7 +108,8 @@ def main():
         for words, start, end in statements(text):
             if words[0] in DECLARATIONS or words[0].startswith("`"):
                 continue
-            if len(words) < 5 or words[2] != "(" or words[-1] != ";":
+            named = all(re.fullmatch(r"[A-Za-z_][\w$]*|\\\S+", word) for word in words[:2])
+            if not named or len(words) < 5 or words[2] != "(" or words[-1] != ";":
                 raise NetlistError(f"statement not understood: {' '.join(words[:6])}")
             if words[2:] == ["(", ")", ";"]:
                 dropped[words[0]] += 1
@@ -126,11 +127,12 @@ def main():
             if not functional:
                 raise NetlistError("no Liberty cells to tell functional cells apart")
             written = kept + dropped
-            for master, count in sorted(def_masters(options.def_file).items()):
+            placed = def_masters(options.def_file)
+            for master in sorted(set(placed) | set(written)):
                 if master not in written and master not in functional:
-                    left_out[master] = count
-                elif written[master] != count:
-                    raise NetlistError(f"{count} {master} in the layout, {written[master]} in the netlist")
+                    left_out[master] = placed[master]
+                elif written[master] != placed[master]:
+                    raise NetlistError(f"{placed[master]} {master} in the layout, {written[master]} in the netlist")
     except (NetlistError, OSError) as error:
         print(f"strip: {options.netlist}: {error}", file=sys.stderr)
         return 1
