@@ -80,6 +80,7 @@ equiv_check = (rm -rf $(3)/in && mkdir -p $(3)/in && \
     $(if $(4),--def $(4) --liberty $(EQUIV_LIBS)) > $(3)/strip.log 2>&1 || \
     { echo "equiv: $$unit netlist could not be read, see $(3)/strip.log"; exit 1; }; \
   cp -rl $(2) $(3)/in/st 2>/dev/null || cp -r $(2) $(3)/in/st; \
+  $(call equiv_stage_boxes,$(3)/in); \
   kept=$$(awk 'NR == 1 {print $$4}' $(3)/strip.log); \
   dropped=$$(awk 'NR == 1 {n = $$6} NR == 2 {n += $$2} END {print n}' $(3)/strip.log); \
   echo "equiv: $$unit $$kept cells, $$dropped tap, fill and decap cells left out, proving"; \
@@ -93,6 +94,15 @@ equiv_check = (rm -rf $(3)/in && mkdir -p $(3)/in && \
   echo "equiv: $$unit $$result in $$seconds s"; \
   printf "%-16s %8s %8s %6s  %s\n" $$unit $$kept $$dropped $$seconds "$$result" > $(3)/result.txt; \
   exit $$status)
+
+# equiv_stage_boxes IN_DIR
+# The stages name the register-file macro but do not define it, and eqcheck leaves out every
+# stage it cannot read, so the reference's black boxes are added to a copy of each such stage.
+equiv_stage_boxes = boxes=$$(sed -n 's/^module \([A-Za-z_0-9$$]*\).*/\1/p' $(1)/gold.v.boxes); \
+  for stage in $(1)/st/*.v; do for box in $$boxes; do \
+    if grep -q "^ *$$box " $$stage; then cat $$stage $(1)/gold.v.boxes > $$stage.boxed && \
+      mv $$stage.boxed $$stage; break; fi; \
+  done; done
 
 # equiv_table DIR,UNITS
 equiv_table = { printf "%-16s %8s %8s %6s  %s\n" unit cells physical time result; \
