@@ -128,5 +128,6 @@ equiv_routed = (rm -rf $(1) && mkdir -p $(1) && \
     cmp -s $(1)/synth/$$top.v $$laid || { \
       echo "equiv: $$unit synthesized again differs from $$laid, so the RTL or constraints have changed"; \
       printf "%-16s %8s %8s %6s  %s\n" $$unit - - - "no hints" > $(1)/result.txt; exit 1; }; fi; \
-  echo "equiv: $$unit routed netlist $$routed (sha256 $$(sha256sum $$routed | cut -c1-16)), stages $$stages"; \
+  sha256sum $$routed > $(1)/netlist.sha256; \
+  echo "equiv: $$unit routed netlist $$routed (sha256 $$(cut -c1-16 $(1)/netlist.sha256)), stages $$stages"; \
   $(call equiv_check,$$routed,$$stages,$(1),$$(dirname $$routed)/6_final.def))
