@@ -25,7 +25,8 @@ include tools/equiv.mk
 include tools/gate.mk
 include tools/pnr.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth gate $(addprefix gate-,$(TOPS)) mutants equiv pnr clean
+.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth gate $(addprefix gate-,$(TOPS)) mutants equiv \
+  pnr synth-equiv pnr-equiv clean
 
 all: lint test elab
 
@@ -114,6 +115,30 @@ mutants:
 # Prove UNIT of this folder equal to the one in GOLDEN
 equiv:
 	@$(call equiv_unit,$(UNIT),$(GOLDEN),$(OUT)/equiv/$(UNIT))
+
+# Prove each unit's synthesized netlist equal to its RTL, outside CI
+synth-equiv:
+	@mkdir -p $(OUT)/synth-equiv
+	@failed=0; for unit in $(or $(UNIT),$(EQUIV_UNITS)); do \
+	  $(equiv_unit_top); \
+	  rm -f $(OUT)/synth-equiv/$$unit/result.txt; \
+	  echo "equiv: $$unit synthesizing"; \
+	  { $(call equiv_rebuild,$(OUT)/synth-equiv/$$unit/synth) && \
+	    $(call equiv_check,$(OUT)/synth-equiv/$$unit/synth/$$top.v,$(OUT)/synth-equiv/$$unit/synth/stages,$(OUT)/synth-equiv/$$unit); } || \
+	    failed=1; \
+	done; \
+	$(call equiv_table,$(OUT)/synth-equiv,$(or $(UNIT),$(EQUIV_UNITS))); exit $$failed
+
+# Prove each routed netlist in PNR_DIR equal to its RTL, outside CI
+pnr-equiv:
+	@mkdir -p $(OUT)/pnr-equiv
+	@units="$(or $(UNIT),$(notdir $(patsubst %/,%,$(wildcard $(PNR_DIR)/lmf_*/))))"; \
+	if [ -z "$$units" ]; then echo "equiv: no units in $(PNR_DIR)"; exit 1; fi; \
+	failed=0; for unit in $$units; do \
+	  $(equiv_unit_top); \
+	  $(call equiv_routed,$(OUT)/pnr-equiv/$$unit) || failed=1; \
+	done; \
+	$(call equiv_table,$(OUT)/pnr-equiv,$$units); exit $$failed
 
 # Ordering models, outside CI
 model:

@@ -53,8 +53,16 @@ puts "synth: $top: constraints $sdc_file"
 read_sdc $sdc_file
 set clk_period [get_property [get_clocks clk] period]
 
-puts "synth: $top: synthesizing"
-synthesize
+# Keep the stages for the equivalence check when an eighth argument names a folder
+set stages_dir [lindex $argv 7]
+if {$stages_dir eq ""} {
+  puts "synth: $top: synthesizing"
+  synthesize
+} else {
+  puts "synth: $top: synthesizing, stages in $stages_dir"
+  file mkdir $stages_dir
+  synthesize -stages $stages_dir
+}
 
 # Write reports and netlist
 puts "synth: $top: writing reports to $out_dir"
