@@ -297,7 +297,6 @@ module lmf_wbuf_tb #(
 
     old_data = random_line();
     new_data = random_line();
-    collisions_before = u_dut.collisions;
 
     // Give the line known contents
     alloc = '0;
@@ -315,6 +314,10 @@ module lmf_wbuf_tb #(
     check_and_apply();
     @(negedge clk);
     register_pick();
+
+    // Count from here, since a collision of the cycle before this task is
+    // counted at the first edge above
+    collisions_before = u_dut.collisions;
 
     // Read it while the new beat is written
     alloc = '0;
