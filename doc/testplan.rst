@@ -784,8 +784,8 @@ row_hits    min      2, 5       98.9% and 99.0% of the FR-FCFS count
 Soak
 ----
 
-``release_soak`` runs everything a user can do at once, in eight phases of 360
-bursts per AXI port, and counts every admitted line request. Each phase draws
+``release_soak`` runs everything a user can do at once, in eight phases of 330
+bursts per AXI port (420 in the min build), and counts every admitted line request. Each phase draws
 its own port and back-end settings, and between phases the test sets QUIESCE
 in mid-traffic, waits for IDLE and reprograms every protected group with
 random legal values. It prints the programmed registers after each
@@ -931,16 +931,17 @@ check with ``irq`` forced to X and with ``rst_n`` never asserted, and
 =========  ==============  ======  ==================================
 Build      Check           Result  Time, compile and run
 =========  ==============  ======  ==================================
-default    Reset from X    passed  4 s (470,228 cells)
-default    rd_smoke 1      passed  8 s (909 cycles)
-default    wr_random 1     passed  30 s (4,307 cycles)
-min        Reset from X    passed  2 s (404,930 cells)
-min        rd_smoke 1      passed  9 s
-min        wr_random 1     passed  29 s
+default    Reset from X    passed  4 s (496,585 cells)
+default    rd_smoke 1      passed  5 s (909 cycles)
+default    wr_random 1     passed  28 s (4,307 cycles)
+min        Reset from X    passed  2 s (424,979 cells)
+min        rd_smoke 1      passed  5 s
+min        wr_random 1     passed  24 s
 =========  ==============  ======  ==================================
 
 The times are wall-clock seconds of ``make gate`` on a shared 8-core machine
-under a load of about 26.
+under a load of about 40, on the netlists of ``make synth`` of the design as
+it stands in this repository.
 
 Coverage
 --------

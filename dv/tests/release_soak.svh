@@ -3,7 +3,7 @@
 class release_soak_test extends coh_test_base;
   int phases = 8;
   bit feeding;
-  int bursts_per_phase = 300;
+  int bursts_per_phase = 330;
   int fixed_percent = 3;
   int beyond_percent = 5;
   int pair_percent = 8;

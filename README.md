@@ -61,6 +61,9 @@ The C register header is `include/lmf_regs.h`.
 | `make mutants` | Plants each one-line fault of `dv/mutants/table.tsv` in a scratch copy and runs its test |
 | `make synth` | Synthesis of both builds at the ASAP7 slow corner (outside CI) |
 | `make gate` | The synthesized netlists of both builds in the simulator: reset from an unknown state, then `rd_smoke` and `wr_random` (outside CI, after `make synth`) |
+| `make pnr` | Synthesis, then place and route of each unit of the default build at full size under the stock OpenROAD-flow-scripts flow for ASAP7 (`BUILD=min` for the min build, `UNIT=name` for one unit; outside CI) |
+| `make pnr-equiv` | Proves each routed unit netlist of `make pnr` equal to its RTL (outside CI) |
+| `make synth-equiv` | Proves each unit's synthesized netlist equal to its RTL (outside CI) |
 | `make model` | The ordering models (outside CI, needs the Debian package `rumur`) |
 
 CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`. The
@@ -71,7 +74,8 @@ register map (`registers.rst`), the microarchitecture (`microarchitecture.rst`),
 the ordering rules (`ordering.rst`), the test plan (`testplan.rst`) and the
 design review (`design_review.rst`). The C reference model is described in
 `dv/model/README.rst`, the proofs in `dv/formal/README.rst`, the mutants in
-`dv/mutants/README.rst` and synthesis in `syn/README.rst`.
+`dv/mutants/README.rst`, and synthesis, layout and equivalence in
+`syn/README.rst`.
 
 ## Measured results
 
@@ -82,56 +86,71 @@ unless stated.
 | --- | --- | --- | --- |
 | Idle latency, AR to dispatch | at most 6 cycles | 6 cycles | `make test TEST=idle_latency` |
 | Idle latency, AW with data to dispatch | at most 6 cycles | 6 cycles | `make test TEST=wr_idle_latency` |
-| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.987 and 0.976 (seed 1), 0.973 and 0.984 (seed 2); 0.970 or more on both subchannels for 8 of the 11 seeds of each build; missed on seeds 5, 6 and 8 (0.962 to 0.969), see Known issues | `make test TEST=dispatch_rate SEED=n` |
-| Coherent wait, admission to dispatch, AXI ports saturating one bank with row hits | at most 256 cycles | 230 to 237 cycles on seeds 1 to 5, with 4 of the 16 coherent reads per subchannel on the saturated bank; 424 cycles with all 16 there (`coh_starve`, see Known issues) | `make test TEST=coh_latency SEED=n` |
-| Coherent wait, AXI ports saturating one bank with row-hit reads and writes | at most 256 cycles (the specification's bound for this case is 284) | 244, 258, 257, 258 and 269 cycles on seeds 1 to 5, with 4 AXI reads and 4 AXI writes in the bank at once in every run (see Known issues) | `make test TEST=coh_latency_mixed SEED=n` |
+| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.986 and 0.976 (seed 1), 0.973 and 0.984 (seed 2); 0.970 or more on both subchannels for 8 of the 11 seeds of each build; missed on seeds 5, 6 and 8 (0.962 to 0.969), see Known issues | `make test TEST=dispatch_rate SEED=n` |
+| Coherent wait, admission to dispatch, AXI ports saturating one bank with row hits | at most 256 cycles | 217 to 225 cycles on seeds 1 to 5, with 4 of the 16 coherent reads per subchannel on the saturated bank; 408 cycles with all 16 there (`coh_starve`, see Known issues) | `make test TEST=coh_latency SEED=n` |
+| Coherent wait, AXI ports saturating one bank with row-hit reads and writes | at most 256 cycles (the specification's bound for this case is 292) | 245 to 248 cycles (`coh_latency_writes`, seeds 1 to 3) and 245 to 255 cycles (`coh_latency_mixed`, seeds 1 to 5); see Known issues | `make test TEST=coh_latency_writes SEED=n` |
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
-| Row hits against greedy FR-FCFS | at least 90% | 95.5% (both builds) | `make test TEST=row_hits` |
+| Row hits against greedy FR-FCFS | at least 90% | 92.5% (both builds) | `make test TEST=row_hits` |
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.990 lines per cycle | `make unit` |
-| Line and branch coverage | at least 90% each | default: 99.8% of lines, 98.6% of branches, 61 of 61 cover points; min: 99.7%, 95.9%, 55 of 61 (the 6 coherent points cannot occur) | `make coverage` |
+| Line and branch coverage | at least 90% each | @@COVERAGE@@ | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
-| Mutants | every one killed or proved equivalent, at most two waived | 30 mutants: 23 killed, 5 proved equivalent, 2 waived (see Known issues) | `make mutants` |
-| Clock, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+67 ps default, +40 ps min); the netlist before repair misses by 396.9 ps (default) and 296.4 ps (min) | `make synth` |
+| Mutants | every one killed or proved equivalent, at most two waived | 30 mutants: 25 killed, 3 proved equivalent, 2 waived (see Known issues) | `make mutants` |
+| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+90 ps default, +69 ps min); the netlist before repair misses by 281.4 ps (default) and 163.2 ps (min) in the subchannel, see Known issues | `make synth` |
+| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | @@LAYOUT@@ | `make pnr`, `make pnr BUILD=min` |
+| Equivalence of each routed unit netlist with its RTL | proved | @@EQUIV@@ | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed | `make gate` |
 
-Not yet run: place and route, equivalence checking of a synthesized or routed
-netlist, and simulation of a routed netlist.
+Not run: simulation of a routed netlist, a layout of the whole block in one
+run (see `syn/README.rst`, Layout), and a DRC or LVS deck beyond the
+router's own checks.
 
 ## Known issues
 
 Each failing test below stays in the suite and is marked `known` in
-`dv/tests/suite.txt`, so it does not fail CI.
+`dv/tests/suite.txt`, so it does not fail CI. None of them is a data error or
+a hang: every response matches the reference model and every request
+completes.
 
 - Sustained dispatch misses 0.97 on some seeds: `dispatch_rate` seeds 5, 6 and
-  8 give 0.962, 0.967 and 0.969 on subchannel 0 in both builds, with
-  subchannel 1 at 0.985 or above. Under Verilator, where each seed draws
-  another random case, 5 of the 11 seeds of each build miss too (0.957 to
-  0.970, listed in `dv/coverage/known.txt`). Each port splits its lines in
-  order, so both subchannels advance through one address stream, and the
-  subchannel that gets fewer lines in the window falls short. The ROB lines no
-  longer bind: each port holds 13 to 15 lines of a half against a cap of 48.
-  Three attempts were made (QoS holds no port with equal weights; a port at its
-  ROB limit is admitted in the cycle a line is freed; per-port ROB reserves with
-  a shared part). Reaching the target on every seed needs deeper read queues or
-  a splitter that can pass a blocked line.
+  8 give 0.962, 0.965 and 0.969 on subchannel 0 in the default build (0.962,
+  0.966 and 0.969 in the min build), with subchannel 1 at 0.983 or above.
+  Under Verilator, where each seed draws another random case, some seeds of
+  each build miss too (listed in `dv/coverage/known.txt`). Each port splits
+  its lines in order, so both subchannels advance through one address stream,
+  and the subchannel that gets fewer lines in the window falls short. The ROB
+  lines do not bind: each port holds 13 to 15 lines of a half against a cap
+  of 48. Three attempts were made (QoS holds no port with equal weights; a
+  port at its ROB limit is admitted in the cycle a line is freed; per-port ROB
+  reserves with a shared part). Reaching the target on every seed needs deeper
+  read queues or a splitter that can pass a blocked line.
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
-  measures 424 cycles. The bank's own row-miss time for the 15 reads ahead
-  plus one refresh is about 300 cycles, so no scheduler meets the bound there.
-  The bound of the interface specification (Scheduling, Coherent wait) also
-  assumes that the saturated bank holds AXI reads or AXI writes, not both:
-  with both, up to 8 AXI entries can be ahead of a coherent request and the
-  worked bound is 284 cycles. `coh_latency_mixed` measures that case and
-  stays within 284 cycles, but misses 256 on seeds 2 to 5 (258, 257, 258 and
-  269 cycles), which are marked known.
-- Timing is not signed off. The synthesis estimate meets 2.78 ns (+67 ps
-  default, +40 ps min), but the netlist before repair misses by 396.9 ps
-  (default) and 296.4 ps (min). The failing paths are logic depth in the ROB's
-  round-robin release select, in the bank cap of admission (which reaches
-  the hazard CAM through the lookup) and in the address map's row table
-  (`syn/README.rst`). Each needs a register stage. Place and route,
-  equivalence checking of the netlists and gate-level simulation have not been
-  run.
+  measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
+  plus one refresh is about 360 cycles, so no scheduler meets the bound there.
+- The worst-case coherent wait of the interface specification (Scheduling,
+  Coherent wait) is 244 cycles when the saturated bank holds AXI reads or AXI
+  writes, but 292 cycles when it holds both, because reads and writes are
+  capped apart. Only a bank cap of 1 would bring that case under 256 cycles,
+  and it misses the row-hit and dispatch targets. The suite's runs of the case
+  measure 245 to 255 cycles. The bound also assumes that no AXI write to the
+  coherent request's line is waiting for its W data: a coherent request
+  behind such a write waits as long as the AXI master withholds the data.
+- The written netlist of the whole design misses 2.78 ns before layout repair
+  by 281.4 ps (default) and 163.2 ps (min), in the ROB line rule of admission
+  and the select stage (`syn/README.rst`, What still fails in the netlist).
+  The routed layout of every unit meets the clock at both corners, so the
+  miss is listed for the record: the two attempts at it (the registered pick,
+  then the ROB ring, address map and row-hit changes) leave the ROB line rule
+  unregistered.
+- The layout is unit by unit. The paths between units are timed at each
+  unit's ports with 70% of the period on each side, and the top-level route,
+  the reset synchronizer and the few gates of `lmf_top` are not laid out.
+  Laid out on its own, on the design before its last changes, the scheduler
+  missed setup at WC by 21.6 ps on its write-buffer read request, which meets
+  the clock in the subchannel's layout, so `make pnr` lays out the subchannel
+  whole.
+  The platform has one Liberty view of the register-file macro, which is used
+  at both corners.
 - The reference model does not flag a mode that should have changed but did
   not, counts wait-limit urgency for coherent reads only, judges AXI rivals in
   a settled mode only, never counts a coherent write's data as complete or a
@@ -140,30 +159,19 @@ Each failing test below stays in the suite and is marked `known` in
   check the rest of the quiesce handshake, QoS weights and buckets, or the
   registers (`dv/model/README.rst`, Limits).
 - The starvation proof covers the counters on the RTL, but the rule that an
-  urgent entry blocks younger row hits only on a model of the pick, not on the
+  urgent entry holds younger row hits only on a model of the pick, not on the
   real qualify and select stages (`dv/formal/README.rst`).
 - Two mutants are waived without a proof: M07 (the min build's forward-buffer
   address while the RAM write is off, which the equivalence check compares at
   the macro's pins) and M12 (`order_tail` left set on a pick, where the check
-  gave no answer in 2,400 s).
-- The coverage figures come from a run before `qos_latency`,
-  `csr_zero_reserve` and `apb_unaligned` were added. These tests run the QoS
-  latency timers, the refusal of a zero RT or BE reserve and APB accesses at
-  unaligned offsets, which that run did not reach, and `make coverage` has not
-  been run with them.
-- The scheduler picks out of tier order in the cycles after an urgent pick
-  when `BANK_GAP` is 1. The row hits of the urgent entry's bank seem to stay
-  masked for about two cycles after its pick, so a younger row miss (coherent, or an AXI entry of the rest
-  tier) is picked ahead of an older eligible row hit, coherent entries
-  included. Every case seen was in a phase with a bank gap of 1, and only
-  order and latency suffer; no data error or hang was seen. `quiesce_remap`
-  seed 102 and `release_soak` seeds 6 and 7 (default build) are marked known.
+  gave no answer in 2,400 s). The equivalence check that the mutant run uses
+  does not prove an unchanged `lmf_sched` equal to itself (no answer in 600 s,
+  and a difference at the cycle in which reset is released with a longer
+  budget), so a surviving scheduler mutant could not be proved equivalent.
 - The RAM wrapper's flop branch, for arrays too small for the register-file
   macros, is not used by either build.
-- The review of the ROB reserves and the class allowance reported five faults
-  and then was cut off, so any further faults it found are not known
-  (`doc/design_review.rst`).
 - The ordering model with non-modifiable requests runs for about ten minutes, so
   `make model` runs the hazard model without them. The credit model has 3 ROB
   lines per half, so the shared part and the caps are exercised in the min
   build only, and it leaves out the one-cycle lag of the class allowance.
+  Under a loaded machine `make model` takes over five minutes.
