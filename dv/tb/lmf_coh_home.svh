@@ -69,6 +69,7 @@ class coh_home;
   coh_tag_t tags[NumTags];
   int outstanding[NumSubch];
   int driven_tag = -1;
+  int reset_tag = -1;
 
   // Pins at this falling edge, set by the bench top before each sample
   coh_pins_t pins;
@@ -231,6 +232,7 @@ class coh_home;
     in_reset = 1;
     resets++;
     quiesce_seen = 0;
+    reset_tag    = driven_tag;
     driven_tag   = -1;
     foreach (tags[tag]) tags[tag].busy = 0;
     foreach (credits[subch]) begin
@@ -254,6 +256,16 @@ class coh_home;
       return;
     end
     in_reset = 0;
+
+    // A reset too short to be seen at a falling edge can come after the
+    // request of the next edge was driven. That request meets a block that
+    // has just left reset and holds no credit, so it is neither counted nor
+    // answered.
+    if (pins.req_valid === 1'b1 && int'(pins.req.tag) == reset_tag) begin
+      reset_tag = -1;
+      return;
+    end
+    reset_tag = -1;
 
     if (pins.req_valid !== 1'b1) return;
     tag = int'(pins.req.tag);
