@@ -27,6 +27,17 @@ burst per cycle.
         DRAM command back end (outside the block)
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. It has every feature of the table below in
+both shipped builds (`lmf_top` and `lmf_top_min`), no known data corruption
+and no known hang. The release was checked with every target of the
+Measured results table: lint, the suite and the unit benches, elaboration,
+coverage, formal proofs and mutants in CI, and synthesis, the unit-by-unit
+layout at full size, the equivalence of every routed unit netlist and the
+gate-level runs outside it. The targets that it misses, and the limits of
+its checks, are in Known issues.
+
 ## Features
 
 | Feature | Build |
@@ -96,8 +107,8 @@ unless stated.
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 30 mutants: 25 killed, 3 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+90 ps default, +69 ps min); the netlist before repair misses by 281.4 ps (default) and 163.2 ps (min) in the subchannel, see Known issues | `make synth` |
-| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | @@LAYOUT@@ | `make pnr`, `make pnr BUILD=min` |
-| Equivalence of each routed unit netlist with its RTL | proved | @@EQUIV@@ | `make pnr-equiv` |
+| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC +147.1 ps (subchannel) and +54.2 ps (min subchannel), worst hold slack at BC +26.1 ps | `make pnr`, `make pnr BUILD=min` |
+| Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed | `make gate` |
 
 Not run: simulation of a routed netlist, a layout of the whole block in one
