@@ -816,29 +816,30 @@ reprogramming, so that you can rerun a failing phase.
        answered, every entry picked and every credit back within the cycle
        budget. Fails below 20,000 admitted line requests
 
-Each seed takes about 70 to 110 s of processor time. The runs of the suite
-gave the figures below. The three failing default seeds show known issues of
-the scheduler (a row-hit mask that outlasts an urgent pick when ``BANK_GAP`` is
-1) and of the coherent credit unit (an assertion on a tag reused after its
-WriteAck), which the README lists.
+Each seed takes about 70 to 120 s of processor time. The runs of the suite
+gave the figures below, every one passing.
 
 =======  ====  =============  ==============================================
 Build    Seed  Line requests  Result
 =======  ====  =============  ==============================================
-default  1     35,952         Fails: pick out of tier order at cycle 21347,
-                              tag assertion at cycle 14956
-default  4     35,669         Passes
-default  5     30,806         Passes
-default  6     27,699         Fails: picks out of tier order at cycles 37905
-                              and 38254
-default  7     26,412         Fails: pick out of tier order at cycle 17059
-default  8     20,017         Passes
-min      1     24,130         Passes
-min      3     28,027         Passes
-min      4     22,125         Passes
-min      5     25,849         Passes
-min      6     22,657         Passes
+default  1     39,578         Passes
+default  4     39,324         Passes
+default  5     33,995         Passes
+default  6     29,910         Passes
+default  7     28,059         Passes
+default  8     21,772         Passes
+min      1     23,217         Passes
+min      3     28,222         Passes
+min      4     22,293         Passes
+min      5     26,047         Passes
+min      6     22,147         Passes
 =======  ====  =============  ==============================================
+
+While the test was written, default seeds 1, 6 and 7 found two faults of the
+design (a row-hit hold that outlasted an urgent pick when ``BANK_GAP`` is 1,
+and a coherent credit assertion that fired on a tag reused after its
+WriteAck). Both are fixed, and ``make unit`` (the scheduler bench's hold
+phase) and ``coh_tag_reuse`` cover them.
 
 Formal proofs
 -------------
