@@ -1034,8 +1034,8 @@ Suite line                 Picks per cycle on the short subchannel
 =========================  ===================================================
 dispatch_rate, default     0.969 (seeds 1, 4 and 7), 0.970 before rounding
 build                      (seed 3), 0.957 (seed 9), 0.963 (seed 15)
-dispatch_rate, min build   0.969 (seeds 1, 4 and 7), 0.957 (seed 9), 0.962
-                           (seed 15)
+dispatch_rate, min build   0.969 (seeds 1, 4 and 7), 0.970 before rounding
+                           (seed 3), 0.957 (seed 9), 0.962 (seed 15)
 =========================  ===================================================
 
 Results
@@ -1045,19 +1045,15 @@ Results
 figures below. Every suite line passed under Verilator except those listed
 above and the suite's known issue ``coh_starve`` seed 11.
 
-=======  ====================  ===================  ============
-Build    Lines                 Branches             Cover points
-=======  ====================  ===================  ============
-default  1217 of 1219 (99.8%)  568 of 576 (98.6%)   61 of 61
-min      1018 of 1021 (99.7%)  462 of 482 (95.9%)   55 of 61
-=======  ====================  ===================  ============
+=======  =====================  ===================  ============
+Build    Lines                  Branches             Cover points
+=======  =====================  ===================  ============
+default  1305 of 1305 (100.0%)  584 of 588 (99.3%)   61 of 61
+min      1106 of 1107 (99.9%)   475 of 494 (96.2%)   55 of 61
+=======  =====================  ===================  ============
 
 The six points that the min build misses are the coherent bins and the
-coherent tier, which that build leaves out. Among the branches not taken in
-either build are the countdown and expiry of the QoS latency timers, the
-refusal of a zero RT or BE reserve, and the capture of an APB access at an
-unaligned offset. The tests ``qos_latency``, ``csr_zero_reserve`` and
-``apb_unaligned`` were added for them after this run.
+coherent tier, which that build leaves out.
 
 Compiling the C++ of the coverage builds is most of the cost, about 6
 processor-minutes per build, while the runs take about 3 processor-minutes in
