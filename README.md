@@ -29,9 +29,9 @@ burst per cycle.
 
 ## Release 1.0
 
-This is release 1.0 of the block. It has every feature of the table below in
-both shipped builds (`lmf_top` and `lmf_top_min`), no known data corruption
-and no known hang. The release was checked with every target of the
+This is release 1.0 of the block. It has every feature of the table below,
+in the builds (`lmf_top` and `lmf_top_min`) that the table names, and no known
+data corruption or hang. The release was checked with every target of the
 Measured results table: lint, the suite and the unit benches, elaboration,
 coverage, formal proofs and mutants in CI, and synthesis, the unit-by-unit
 layout at full size, the equivalence of every routed unit netlist and the
