@@ -25,13 +25,20 @@ include tools/equiv.mk
 include tools/gate.mk
 include tools/pnr.mk
 
-.PHONY: all lint lint-verilator lint-slang test run-one elab unit coverage formal model synth gate $(addprefix gate-,$(TOPS)) mutants equiv \
+.PHONY: all lint lint-format lint-verilator lint-slang test run-one elab unit coverage formal model synth gate $(addprefix gate-,$(TOPS)) mutants equiv \
   pnr synth-equiv pnr-equiv clean
 
 all: lint test elab
 
 # Lint both shipped builds
-lint: lint-verilator lint-slang
+lint: lint-format lint-verilator lint-slang
+
+# Every RTL file as the formatter writes it
+lint-format:
+	@echo "lint: verible-verilog-format on rtl/"
+	@status=0; for file in $(wildcard rtl/*.sv rtl/sim/*.sv); do \
+	  verible-verilog-format $$file | cmp -s - $$file || { echo "lint: $$file differs from the formatter's output"; status=1; }; \
+	done; exit $$status
 
 lint-verilator:
 	@for top in $(TOPS); do \

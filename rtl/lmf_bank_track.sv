@@ -78,14 +78,14 @@ module lmf_bank_track
   assign event_bank = {be_evt.rank, be_evt.bank_group, be_evt.bank};
   assign alloc_bank = bank_of(alloc.req.dram);
   assign alloc_take = alloc.valid && !alloc.merged;
-  assign alloc_axi  = alloc.req.source != SourceCoh;
+  assign alloc_axi = alloc.req.source != SourceCoh;
   assign alloc_write = alloc.req.write;
-  assign pick_bank  = pick.bank;
-  assign pick_axi   = entry_axi[pick.entry];
+  assign pick_bank = pick.bank;
+  assign pick_axi = entry_axi[pick.entry];
   assign pick_write = entry_write[pick.entry];
 
   // Forwarded reads are served from the write buffer and leave the bank alone.
-  assign pick_mark  = pick.valid && !pick.forwarded;
+  assign pick_mark = pick.valid && !pick.forwarded;
 
   // Decode the bank of each change
   always_comb begin

@@ -88,9 +88,11 @@ module lmf_sched_age
   else $error("age matrix is not a strict total order over the valid entries");
 
   age_newest_youngest :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc_valid |=> (entry_valid & ~older[$past(alloc_entry)]) ==
-        (entry_valid & (Entries'(1) << $past(alloc_entry))))
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |=> (entry_valid & ~older[$past(
+      alloc_entry
+  )]) == (entry_valid & (Entries'(1) << $past(
+      alloc_entry
+  ))))
   else $error("entry %0d is not younger than every valid entry", $past(alloc_entry));
 `endif
 

@@ -60,7 +60,7 @@ The C register header is `include/lmf_regs.h`.
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verible formatting of every RTL file, then Verilator `-Wall` and slang on both builds |
 | `make test` | Unit benches, then the suite of `dv/tests/suite.txt` on both builds |
 | `make test BUILD=min` | The suite on the min build (no coherent port, forwarding or QoS) |
 | `make test TEST=coh_starve SEED=11` | One test on one seed (`BUILD=min` for the min build) |
