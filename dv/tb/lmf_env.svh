@@ -49,6 +49,26 @@ class lmf_env;
   int resets;
   bit in_reset;
 
+  // Admission and read-splitter figures from the probes of the RTL, counted
+  // from start_probe_window
+  typedef enum int {
+    IdleNoHead,
+    IdleNoEntry,
+    IdleClass,
+    IdleRobLine,
+    IdleBankCap,
+    IdleOther,
+    NumIdleCauses
+  } idle_cause_e;
+  virtual lmf_probe_if probe;
+  bit probe_counting;
+  longint unsigned lines_offered[NumSubch];
+  longint unsigned admit_idle[NumSubch][NumIdleCauses];
+  longint unsigned rob_line_refused[NumSubch];
+  longint unsigned split_queue_full[NumAxiPorts][NumSubch];
+  longint unsigned split_ring_full[NumAxiPorts];
+  longint unsigned burst_table_full[NumAxiPorts];
+
   function new(lmf_cfg_t cfg, string build_name, virtual lmf_sys_if sys, virtual lmf_evt_if events,
                virtual lmf_axi_if axi[NumAxiPorts], virtual lmf_be_if be[NumSubch],
                virtual lmf_apb_if apb_vif);
@@ -304,6 +324,65 @@ class lmf_env;
       no_pick_bank_ready[subch] = 0;
       pending_sum[subch] = 0;
       foreach (master[port]) rob_held_sum[port][subch] = 0;
+    end
+  endfunction
+
+  // Restart the probe counts
+  function void start_probe_window();
+    probe_counting = 1;
+    foreach (lines_offered[subch]) begin
+      lines_offered[subch] = 0;
+      rob_line_refused[subch] = 0;
+      foreach (admit_idle[subch][cause]) admit_idle[subch][cause] = 0;
+    end
+    foreach (split_ring_full[port]) begin
+      split_ring_full[port]  = 0;
+      burst_table_full[port] = 0;
+      foreach (split_queue_full[port][subch]) split_queue_full[port][subch] = 0;
+    end
+  endfunction
+
+  // Name the first check, in the order of the cause list, that leaves
+  // admission without a head it can take. The QoS hold and the coherent port
+  // fall under IdleOther.
+  function idle_cause_e admit_idle_cause(int subch);
+    logic [NumAxiPorts-1:0] reads = probe.rd_head[subch];
+    logic [NumAxiPorts-1:0] writes = probe.wr_head[subch];
+    logic coherent = probe.coh_head[subch];
+    if (reads == '0 && writes == '0 && !coherent) return IdleNoHead;
+    if (!probe.entry_available[subch]) return IdleNoEntry;
+    reads &= probe.rd_class_ok[subch];
+    writes &= probe.wr_class_ok[subch];
+    coherent &= probe.coh_class_ok[subch];
+    if (reads == '0 && writes == '0 && !coherent) return IdleClass;
+    reads &= probe.rob_line_available[subch] ? probe.rd_rob_room[subch] : '0;
+    coherent &= probe.coh_write[subch] || probe.rob_line_available[subch];
+    if (reads == '0 && writes == '0 && !coherent) return IdleRobLine;
+    reads &= probe.rd_bank_ok[subch];
+    writes &= probe.wr_bank_ok[subch];
+    if (reads == '0 && writes == '0 && !coherent) return IdleBankCap;
+    return IdleOther;
+  endfunction
+
+  // Count the probes at a falling edge. A read head is refused by the ROB
+  // line rule when it has a free entry and a class allowance but no line.
+  function void count_probes();
+    logic [NumAxiPorts-1:0] refused;
+    if (!probe_counting || probe == null || probe.present !== 1'b1 || sys.rst_n !== 1'b1) return;
+    foreach (lines_offered[subch]) begin
+      foreach (master[port]) lines_offered[subch] += probe.split_push[port][subch];
+      if (probe.commit[subch] !== 1'b1) admit_idle[subch][admit_idle_cause(subch)]++;
+      refused = probe.rd_head[subch] & probe.rd_class_ok[subch]
+          & ~(probe.rob_line_available[subch] ? probe.rd_rob_room[subch] : '0);
+      if (probe.entry_available[subch] && refused != '0) rob_line_refused[subch]++;
+    end
+    foreach (master[port]) begin
+      if (probe.split_waiting[port] && !probe.split_advance[port]) begin
+        if (probe.ring_full[port]) split_ring_full[port]++;
+        else if (probe.split_memory[port] && probe.queue_full[port][probe.split_subch[port]])
+          split_queue_full[port][probe.split_subch[port]]++;
+      end
+      if (probe.bursts_outstanding[port] >= int'(cfg.burst_table_entries)) burst_table_full[port]++;
     end
   endfunction
 

@@ -169,6 +169,60 @@ module lmf_tb;
       .pick_evt         (evt.pick_evt)
   );
 
+  // Probe admission and the read splitters of the RTL
+  lmf_probe_if probe ();
+
+`ifdef LMF_GATE_LEVEL
+  assign probe.present = 1'b0;
+`else
+  assign probe.present = 1'b1;
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_probe_admit
+    line_req_t [NumAxiPorts-1:0] rd_heads;
+    line_req_t [NumAxiPorts-1:0] wr_heads;
+    line_req_t coh_head;
+    logic [NumClasses-1:0] class_allowed;
+    logic [NumBanks-1:0] bank_read_full;
+    logic [NumBanks-1:0] bank_write_full;
+
+    assign rd_heads = dut.g_subch[subch].u_subch.u_admit.rd_req;
+    assign wr_heads = dut.g_subch[subch].u_subch.u_admit.wr_req;
+    assign coh_head = dut.g_subch[subch].u_subch.u_admit.coh_req;
+    assign class_allowed = dut.g_subch[subch].u_subch.u_admit.class_allowed;
+    assign bank_read_full = dut.g_subch[subch].u_subch.u_admit.bank_read_full;
+    assign bank_write_full = dut.g_subch[subch].u_subch.u_admit.bank_write_full;
+
+    assign probe.commit[subch] = dut.g_subch[subch].u_subch.u_admit.commit;
+    assign probe.entry_available[subch] = dut.g_subch[subch].u_subch.u_admit.entry_available;
+    assign probe.rob_line_available[subch] = dut.g_subch[subch].u_subch.u_admit.rob_line_available;
+    assign probe.coh_head[subch] = dut.g_subch[subch].u_subch.u_admit.coh_req_valid;
+    assign probe.coh_class_ok[subch] = class_allowed[coh_head.cls];
+    assign probe.coh_write[subch] = coh_head.write;
+    for (genvar port = 0; port < NumAxiPorts; port++) begin : g_port
+      assign probe.rd_head[subch][port] = dut.g_subch[subch].u_subch.u_admit.rd_req_valid[port];
+      assign probe.rd_class_ok[subch][port] = class_allowed[rd_heads[port].cls];
+      assign probe.rd_rob_room[subch][port] =
+          dut.g_subch[subch].u_subch.u_admit.rob_port_room[port];
+      assign probe.rd_bank_ok[subch][port] = !bank_read_full[bank_of(rd_heads[port].dram)];
+      assign probe.wr_head[subch][port] = dut.g_subch[subch].u_subch.u_admit.wr_req_valid[port];
+      assign probe.wr_class_ok[subch][port] = class_allowed[wr_heads[port].cls];
+      assign probe.wr_bank_ok[subch][port] = !bank_write_full[bank_of(wr_heads[port].dram)];
+      assign probe.port_eligible[subch][port] =
+          dut.g_subch[subch].u_subch.u_admit.port_eligible[port];
+    end
+  end
+
+  for (genvar port = 0; port < NumAxiPorts; port++) begin : g_probe_read
+    assign probe.split_push[port] = dut.g_port[port].u_port.u_read.queue_push;
+    assign probe.queue_full[port] = dut.g_port[port].u_port.u_read.queue_full;
+    assign probe.split_waiting[port] = !dut.g_port[port].u_port.u_read.burst_empty;
+    assign probe.split_advance[port] = dut.g_port[port].u_port.u_read.advance;
+    assign probe.split_memory[port] = dut.g_port[port].u_port.u_read.run_memory;
+    assign probe.split_subch[port] = dut.g_port[port].u_port.u_read.run_subch;
+    assign probe.ring_full[port] = dut.g_port[port].u_port.u_read.ring_full;
+    assign probe.bursts_outstanding[port] = int'(dut.g_port[port].u_port.u_read.outstanding);
+  end
+`endif
+
   // Control outputs, checked known at every edge once reset has been applied
   logic [NumAxiPorts-1:0] port_readies;
   logic [NumAxiPorts-1:0] port_valids;
@@ -273,6 +327,7 @@ module lmf_tb;
     if (env != null) begin
       env.home.pins = coh_pins;
       env.sample_edge();
+      env.count_probes();
     end
   end
 
@@ -311,6 +366,7 @@ module lmf_tb;
 
     lmf_model_init(BuildMin, int'(seed));
     env = new(Cfg, BuildName, sys, evt, axi_vifs, be_vifs, apb);
+    env.probe = probe;
     test.configure(env);
     env.start();
 

@@ -87,3 +87,37 @@ interface lmf_evt_if;
   admit_evt_t [NumSubch-1:0] admit_evt;
   pick_evt_t  [NumSubch-1:0] pick_evt;
 endinterface
+
+// Internal signals of admission and the read splitters, read hierarchically
+// by the testbench top. present is low where the internals are not there.
+interface lmf_probe_if;
+  import lmf_pkg::*;
+
+  logic                                    present;
+
+  // Admission heads and the terms that refuse them
+  logic [   NumSubch-1:0]                  commit;
+  logic [   NumSubch-1:0]                  entry_available;
+  logic [   NumSubch-1:0]                  rob_line_available;
+  logic [   NumSubch-1:0]                  coh_head;
+  logic [   NumSubch-1:0]                  coh_class_ok;
+  logic [   NumSubch-1:0]                  coh_write;
+  logic [   NumSubch-1:0][NumAxiPorts-1:0] rd_head;
+  logic [   NumSubch-1:0][NumAxiPorts-1:0] rd_class_ok;
+  logic [   NumSubch-1:0][NumAxiPorts-1:0] rd_rob_room;
+  logic [   NumSubch-1:0][NumAxiPorts-1:0] rd_bank_ok;
+  logic [   NumSubch-1:0][NumAxiPorts-1:0] wr_head;
+  logic [   NumSubch-1:0][NumAxiPorts-1:0] wr_class_ok;
+  logic [   NumSubch-1:0][NumAxiPorts-1:0] wr_bank_ok;
+  logic [   NumSubch-1:0][NumAxiPorts-1:0] port_eligible;
+
+  // Read splitters and the limits on them
+  logic [NumAxiPorts-1:0][   NumSubch-1:0] split_push;
+  logic [NumAxiPorts-1:0][   NumSubch-1:0] queue_full;
+  logic [NumAxiPorts-1:0]                  split_waiting;
+  logic [NumAxiPorts-1:0]                  split_advance;
+  logic [NumAxiPorts-1:0]                  split_memory;
+  logic [NumAxiPorts-1:0]                  split_subch;
+  logic [NumAxiPorts-1:0]                  ring_full;
+  int                                      bursts_outstanding [NumAxiPorts];
+endinterface
