@@ -41,10 +41,44 @@ class dispatch_rate_test extends lmf_test;
     end
   endtask
 
+  // Report the lines offered and the cycles in which admission took nothing
+  function void report_admission(lmf_env env, int subch, longint unsigned admitted);
+    longint unsigned idle = 0;
+    if (env.probe == null || env.probe.present !== 1'b1) begin
+      error("dispatch_rate: no probe of admission in this build of the bench");
+      return;
+    end
+    foreach (env.admit_idle[subch][cause]) idle += env.admit_idle[subch][cause];
+    $display("dispatch_rate: subch %0d offered %0d lines by the splitters", subch,
+             env.lines_offered[subch]);
+    $display("dispatch_rate: subch %0d admitted nothing in %0d cycles: no head %0d,", subch, idle,
+             env.admit_idle[subch][lmf_env::IdleNoHead]);
+    $display("dispatch_rate: subch %0d   no free entry %0d, class %0d, ROB line %0d,", subch,
+             env.admit_idle[subch][lmf_env::IdleNoEntry], env.admit_idle[subch][lmf_env::IdleClass],
+             env.admit_idle[subch][lmf_env::IdleRobLine]);
+    $display("dispatch_rate: subch %0d   bank cap %0d, other %0d", subch,
+             env.admit_idle[subch][lmf_env::IdleBankCap],
+             env.admit_idle[subch][lmf_env::IdleOther]);
+    $display("dispatch_rate: subch %0d read head refused by the ROB line rule in %0d cycles",
+             subch, env.rob_line_refused[subch]);
+
+    // The admission event trails the commit by one cycle
+    if (idle + admitted > window + 1 || idle + admitted + 1 < window) begin
+      error($sformatf(
+            "dispatch_rate: subch %0d %0d idle and %0d admitting cycles in %0d",
+            subch,
+            idle,
+            admitted,
+            window
+            ));
+    end
+  endfunction
+
   virtual task run(lmf_env env);
     read_gen gen = new(env.line_ref);
     admit_regs_t admit = admit_regs_default(env.cfg);
     longint unsigned start;
+    longint unsigned admits_before[NumSubch];
     real rate;
     gen.id_max = 255;
     start = env.cycle();
@@ -53,6 +87,8 @@ class dispatch_rate_test extends lmf_test;
     join_none
     env.wait_cycles(warmup);
     env.start_window();
+    env.start_probe_window();
+    foreach (admits_before[subch]) admits_before[subch] = env.admits[subch];
     env.wait_cycles(window);
 
     // Report the rate and where the cycles without a pick went
@@ -73,9 +109,16 @@ class dispatch_rate_test extends lmf_test;
       end
       $display("dispatch_rate: subch %0d holds %0.1f entries on average", subch,
                real'(env.pending_sum[subch]) / real'(window));
+      report_admission(env, subch, env.admits[subch] - admits_before[subch]);
       if (rate < target) begin
         error($sformatf("dispatch_rate: subch %0d at %0.3f, below %0.2f", subch, rate, target));
       end
+    end
+    foreach (env.master[port]) begin
+      $display("dispatch_rate: port %0d splitter stalled on a full queue %0d and %0d cycles", port,
+               env.split_queue_full[port][0], env.split_queue_full[port][1]);
+      $display("dispatch_rate: port %0d   on a full ring %0d cycles, burst table full %0d cycles",
+               port, env.split_ring_full[port], env.burst_table_full[port]);
     end
     env.wait_quiet(20000, "dispatch_rate");
   endtask
