@@ -58,6 +58,9 @@ module lmf_axi_rd
   localparam int unsigned OutstandingWidth = $clog2(MaxBursts + 1);
   localparam int unsigned BurstQueueDepth = 4;
   localparam int unsigned QueueDepth = int'(Cfg.read_queue_depth);
+  // The registered head plus a tail rounded up to a power of two
+  localparam int unsigned QueueBits = (2 ** $clog2(QueueDepth - 1) + 1) * $bits(line_req_t);
+  localparam int unsigned QueueFlopBitsMax = 4096;
   localparam int unsigned LineBufferDepth = int'(Cfg.r_buffer_lines);
 
   typedef struct packed {
@@ -207,11 +210,17 @@ module lmf_axi_rd
     ring_slot.no_line = !run_memory;
   end
 
+  // Refuse a read queue too large for flops, which belongs behind the RAM wrapper
+  if (QueueBits > QueueFlopBitsMax) begin : g_queue_too_large
+    $error("lmf_axi_rd: read queue of %0d bits is above %0d", QueueBits, QueueFlopBitsMax);
+  end
+
   // Queue lines per subchannel
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_queue
     assign queue_push[subch] = advance && run_memory && run_subch == subch;
 
-    lmf_fifo #(
+    // Register the head, because admission reads it on its longest path
+    lmf_fifo_head #(
         .Depth (QueueDepth),
         .data_t(line_req_t)
     ) u_read_queue (
