@@ -68,6 +68,8 @@ class lmf_env;
   longint unsigned split_queue_full[NumAxiPorts][NumSubch];
   longint unsigned split_ring_full[NumAxiPorts];
   longint unsigned burst_table_full[NumAxiPorts];
+  longint unsigned ring_busy_sum[NumAxiPorts];
+  int ring_busy_peak[NumAxiPorts];
 
   function new(lmf_cfg_t cfg, string build_name, virtual lmf_sys_if sys, virtual lmf_evt_if events,
                virtual lmf_axi_if axi[NumAxiPorts], virtual lmf_be_if be[NumSubch],
@@ -333,12 +335,14 @@ class lmf_env;
     foreach (lines_offered[subch]) begin
       lines_offered[subch] = 0;
       rob_line_refused[subch] = 0;
-      foreach (admit_idle[subch][cause]) admit_idle[subch][cause] = 0;
+      for (int cause = 0; cause < NumIdleCauses; cause++) admit_idle[subch][cause] = 0;
     end
     foreach (split_ring_full[port]) begin
-      split_ring_full[port]  = 0;
+      split_ring_full[port] = 0;
       burst_table_full[port] = 0;
-      foreach (split_queue_full[port][subch]) split_queue_full[port][subch] = 0;
+      ring_busy_sum[port] = 0;
+      ring_busy_peak[port] = 0;
+      for (int subch = 0; subch < NumSubch; subch++) split_queue_full[port][subch] = 0;
     end
   endfunction
 
@@ -383,6 +387,10 @@ class lmf_env;
           split_queue_full[port][probe.split_subch[port]]++;
       end
       if (probe.bursts_outstanding[port] >= int'(cfg.burst_table_entries)) burst_table_full[port]++;
+      ring_busy_sum[port] += probe.ring_slots_busy[port];
+      if (probe.ring_slots_busy[port] > ring_busy_peak[port]) begin
+        ring_busy_peak[port] = probe.ring_slots_busy[port];
+      end
     end
   endfunction
 

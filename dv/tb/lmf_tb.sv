@@ -220,6 +220,7 @@ module lmf_tb;
     assign probe.split_subch[port] = dut.g_port[port].u_port.u_read.run_subch;
     assign probe.ring_full[port] = dut.g_port[port].u_port.u_read.ring_full;
     assign probe.bursts_outstanding[port] = int'(dut.g_port[port].u_port.u_read.outstanding);
+    assign probe.ring_slots_busy[port] = $countones(dut.u_rob.g_ring[port].u_ring.busy);
   end
 `endif
 

@@ -120,4 +120,5 @@ interface lmf_probe_if;
   logic [NumAxiPorts-1:0]                  split_subch;
   logic [NumAxiPorts-1:0]                  ring_full;
   int                                      bursts_outstanding [NumAxiPorts];
+  int                                      ring_slots_busy    [NumAxiPorts];
 endinterface

@@ -48,7 +48,9 @@ class dispatch_rate_test extends lmf_test;
       error("dispatch_rate: no probe of admission in this build of the bench");
       return;
     end
-    foreach (env.admit_idle[subch][cause]) idle += env.admit_idle[subch][cause];
+    for (int cause = 0; cause < lmf_env::NumIdleCauses; cause++) begin
+      idle += env.admit_idle[subch][cause];
+    end
     $display("dispatch_rate: subch %0d offered %0d lines by the splitters", subch,
              env.lines_offered[subch]);
     $display("dispatch_rate: subch %0d admitted nothing in %0d cycles: no head %0d,", subch, idle,
@@ -119,6 +121,8 @@ class dispatch_rate_test extends lmf_test;
                env.split_queue_full[port][0], env.split_queue_full[port][1]);
       $display("dispatch_rate: port %0d   on a full ring %0d cycles, burst table full %0d cycles",
                port, env.split_ring_full[port], env.burst_table_full[port]);
+      $display("dispatch_rate: port %0d   ring slots busy %0.1f on average, %0d at most", port,
+               real'(env.ring_busy_sum[port]) / real'(window), env.ring_busy_peak[port]);
     end
     env.wait_quiet(20000, "dispatch_rate");
   endtask
