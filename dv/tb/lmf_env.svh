@@ -346,9 +346,9 @@ class lmf_env;
     end
   endfunction
 
-  // Name the first check, in the order of the cause list, that leaves
-  // admission without a head it can take. The QoS hold and the coherent port
-  // fall under IdleOther.
+  // Give the first check, in the order of idle_cause_e, after which admission
+  // has no head left that it could take. A cycle counts under that cause
+  // alone. The QoS hold falls under IdleOther.
   function idle_cause_e admit_idle_cause(int subch);
     logic [NumAxiPorts-1:0] reads = probe.rd_head[subch];
     logic [NumAxiPorts-1:0] writes = probe.wr_head[subch];
