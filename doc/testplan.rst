@@ -177,8 +177,8 @@ reset_mid_traffic   Four resets of 1 to 12 cycles with at least    Every read af
 idle_latency        24 single reads into an idle block             Cycles from AR handshake to the edge the
                                                                    back end samples the command; fails above 6
 dispatch_rate       Single-line reads on random lines, IDs 0       Picks per subchannel per cycle over 10,000
-                    to 255, all ports saturating; ten seeds per    cycles after 2,000 of warm-up; fails when
-                    build                                          either subchannel is below 0.97
+                    to 255, all ports saturating; seeds 1 to 20    cycles after 2,000 of warm-up; fails when
+                    per build                                      either subchannel is below 0.97
 rob_limits          Port 2 fills one bank per subchannel to        Every read answered. The lines each port
                     the bank cap with the banks slowed to 120      holds in its own half when its older line
                     cycles. Ports 0 and 1, one ID each, read       is admitted are printed (design review
@@ -208,6 +208,16 @@ number of ROB lines each port holds in each half. These figures are printed
 for diagnosis only, and the bench counts a line from its admission until the
 end of its line request on R, so it also counts lines waiting in the R
 buffer.
+
+From probes of admission and the read splitters, the test also prints the
+lines offered to each subchannel in the window, the cycles in which
+admission took nothing by cause, and the cycles in which a read head was
+refused by the ROB line rule. An idle cycle counts under the first cause
+that applies, in the order no head, no free entry, class, ROB line, bank
+cap and other (a QoS hold). Per port it prints the splitter's stalls on a
+full queue and on a full ring, the cycles with a full burst table and the
+ring slots in use. The test fails when the probes are missing or when the
+idle and admitting cycles do not add up to the window.
 
 The ``random_start`` test needs the simulator to start the design from random
 two-state contents, so the make target adds that option for it.
@@ -1025,17 +1035,16 @@ in ``dv/coverage/known.txt`` with its reason. It is still run and its failure
 is printed, but it does not fail the target.
 
 The dispatch-rate runs below are listed there. Under Verilator each seed
-draws another random case, and these cases miss the 0.97 target on one
-subchannel, as the suite's known seeds 5, 6 and 8 do in the simulator. The
-target miss is each run's only error.
+draws another random case, and in these the splitters offer one subchannel
+about 3.5% fewer lines of the window than the other, so it misses the 0.97
+target. The target miss is each run's only error.
 
 =========================  ===================================================
 Suite line                 Picks per cycle on the short subchannel
 =========================  ===================================================
-dispatch_rate, default     0.969 (seeds 1, 4 and 7), 0.970 before rounding
-build                      (seed 3), 0.957 (seed 9), 0.963 (seed 15)
-dispatch_rate, min build   0.969 (seeds 1, 4 and 7), 0.970 before rounding
-                           (seed 3), 0.957 (seed 9), 0.962 (seed 15)
+dispatch_rate, default     0.968 (seed 9)
+build
+dispatch_rate, min build   0.969 (seed 9)
 =========================  ===================================================
 
 Results
