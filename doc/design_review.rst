@@ -402,9 +402,10 @@ for the rule as it stands.
        single-line writes to distinct rows of bank b whose W data waits for R
        data fill the one count, and every read of bank b is refused.
      - minor
-     - The microarchitecture (Bank counts) keeps an AXI read count and an AXI
-       write count per bank, and the entry in ``alloc`` is added only to the
-       count of its own kind, as the RTL does.
+     - The microarchitecture (Bank counts) kept an AXI read count and an AXI
+       write count per bank. Since AXI writes are admitted with their data,
+       one count serves both, because no counted write waits for W data
+       (Review of the write admission rework).
      - ``bank_cap_copy`` in both builds, with ``bank_queue_max`` of 16 and 4
    * - The rule could not be checked from the ports. No port shows the free,
        so with a reserve and cap of 1 for port 0 and RREADY held low, a
@@ -431,3 +432,90 @@ for the rule as it stands.
        a port at or below its reserve plus the shared part.
      - ``csr_regs`` and ``csr_reset`` (reset values in both builds),
        ``rob_reserve_one``
+
+Review of the write admission rework
+------------------------------------
+
+Admitting AXI writes with their data, one AXI count per bank and the coherent
+marks were reviewed before their RTL, by a reviewer who had the requirements
+and the changed specification only. The first three faults below were found
+in the plan of the change, the others in the changed specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - An AXI write's line is written into the write buffer in its admission
+       cycle, and the clear of the new line at the next edge erases it, so
+       the write is dispatched without data after an OKAY B. A coherent write
+       admitted in the cycle before needs the same write port at that edge,
+       and the write address would come out of the combinational lookup.
+     - critical
+     - Every admitted line, a new AXI write, an AXI merge or a coherent write,
+       is written from ``alloc`` at the edge after its lookup, one writer per
+       edge. For a new write that write replaces the clear of the line, and
+       ``merge_pending`` masks a merge target for that one cycle.
+     - ``wr_admit_order`` (coherent and AXI writes admitted in consecutive
+       cycles, both orders, new entries and merges); assertions in the write
+       buffer on one writer per edge
+   * - AXI read R and coherent ReadLine C to one line. C is chained behind R,
+       R is a non-urgent row miss, and three coherent reads to other rows of
+       the bank keep winning it. R turns urgent only after 16 younger picks in
+       the bank, so C waits about 330 cycles with no refresh.
+     - critical
+     - The entries ahead of a coherent request on its line (its chain, the
+       forwarded reads that pin a write of the line, and the entries they
+       wait on through order tokens) are marked and scheduled in the coherent
+       tier, in either mode.
+     - ``coh_mark`` with C on the line of a waiting AXI read, and of a
+       waiting AXI write
+   * - A copy engine's AWs are accepted, then QUIESCE closes AR. The engine
+       never gets its read data, never sends W, and IDLE never rises.
+     - critical
+     - Under QUIESCE the ports refuse new AW at once but keep accepting AR
+       while an accepted write lacks W data.
+     - ``quiesce_copy`` in both builds
+   * - A coherent write C at the tail of its line can be kept from dispatch
+       without bound. Reads of its line forward from C and pin it in an
+       overlapping stream, and AXI writes merged into C at each of its ready
+       points mask it for a cycle, in which a younger read of the bank is
+       picked, 16 cycles each.
+     - major
+     - A coherent request is marked from its own admission, and a marked
+       write is neither merged into nor forwarded from.
+     - ``coh_mark`` (a stream of reads of a coherent write's line, and AXI
+       partial writes to it)
+   * - The exception for AR under QUIESCE was per port. A DMA engine whose
+       write master has an accepted AW on port 1 waits for a read on port 0,
+       which is closed, so IDLE never rises.
+     - major
+     - The exception is block-wide: while QUIESCE is set every port accepts
+       AR while any port holds an accepted AW whose W data is incomplete.
+     - ``quiesce_copy`` with the copy engine's reads and writes on different
+       ports
+   * - The interface table of requests that meet predicted a merge or a
+       forward from a write admitted or merged into in the cycle before,
+       where the design reads that write as incomplete and chains the new
+       request behind it.
+     - minor
+     - The merge and forward rows of the interface specification (Ordering,
+       Where requests meet) name that case.
+     - The reference model's merge and forward check in every test
+   * - An INCR burst whose first line is within capacity and whose second is
+       beyond it. The specification allowed B once the last beat was taken,
+       before the first line was admitted, so a read issued after B could
+       miss the line.
+     - minor
+     - B of such a burst follows its last beat and the admission of every
+       line not dropped.
+     - ``wr_decerr_mixed``
+   * - Several passages still described the old design: the bank cap field,
+       the quiesce step of the register page, the reason for the read
+       reserves and the ordering cases that held W beats back.
+     - minor
+     - Rewritten to the new design.
+     - Not a test; the passages were reread against the change

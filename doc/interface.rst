@@ -169,8 +169,14 @@ Each AXI port accepts up to 64 read bursts and 64 write bursts outstanding. A
 read burst is outstanding from its AR handshake to its last R beat, a write
 burst from its AW handshake to its B handshake. IDs are 8 bits and any mix of
 IDs may be outstanding. W beats are accepted only for an accepted AW, in AW
-order, so a master that drives W before AW waits for AWREADY. While QUIESCE is
-set, AR and AW are not accepted, and W beats of accepted writes still are.
+order, so a master that drives W before AW waits for AWREADY.
+
+While QUIESCE is set, AW is not accepted, and W beats of accepted writes still
+are. AR is not accepted either, except while any of the three ports holds an
+accepted AW whose W beats have not all arrived. A master that sends a write's
+data only after the data of its own reads (a copy engine) can then finish its
+writes, also when its reads and writes use different ports. Such reads use
+the address map in force, which cannot change before IDLE.
 
 Bursts and line requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -218,9 +224,15 @@ next beat of that INCR burst writes at most bytes 0x20 to 0x27.
 Write responses
 ~~~~~~~~~~~~~~~
 
-A write is posted. B is sent when every beat of the burst has been written into
-the write buffer, before the data reaches DRAM. B responses of one port are
-returned in AW order, so also in per-ID order.
+A write is posted. The port collects the beats of each write line request,
+and the request asks for admission only once all of its beats have arrived.
+Its data is written into the write buffer as it is admitted (Ordering). A
+burst is accepted when its last line request has been written into the write
+buffer, and B is sent after that, before the data reaches DRAM. A burst
+some of whose lines are dropped with an error (below) is accepted once its
+last beat has been taken and every line not dropped has been written into the
+write buffer. B responses of one port are returned in AW order, so also in
+per-ID order.
 
 Error responses
 ~~~~~~~~~~~~~~~
@@ -299,10 +311,14 @@ so are its write line requests to one subchannel. Reads and writes of one port
 have no order against each other: a master that needs a read to see its own
 write waits for B first, as AXI requires. The same holds between ports.
 
-Write data reaches the write buffer after the write is admitted and after its
-W handshakes, with no bound on the delay, because the AXI ports and the
-coherent port share one write port per subchannel. The B response is the first
-port event that shows all of a burst's data in the write buffer.
+An AXI write line request is admitted with its data, once all of its beats
+have arrived, and a coherent write always brings its data. Every admitted line
+is written into the write buffer at the edge that ends the cycle after its
+admission, so no admitted write waits for data. An AXI write whose W data has
+not all arrived is not admitted and has no order against any request of
+another source, or against the reads of its own port. Once admitted it is
+ordered like every other request, by admission order. The B response is the
+first port event that shows a burst admitted.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -322,16 +338,25 @@ Where requests meet
      - The read is served from the write buffer (forwarded, seen on the admit
        event) with the write's data; the result is the same as through DRAM.
        A write that the scheduler may pick in the cycle of the read's
-       admission does not forward, and the read waits for it and reads DRAM
+       admission, that was admitted or merged into in the cycle before, or
+       that is marked (Scheduling) does not forward, and the read waits for
+       it and reads DRAM
    * - A read partly covered by a pending partial write
      - The read waits for the write to reach the back end and reads DRAM; the
        result per byte is as the ordering rule above says
    * - A write to a line whose newest pending request is a complete write
      - Merged into that write (seen on the admit event), unless the target is
-       pinned by a forwarded read, awaiting merged data, starvation-urgent or
-       one that the scheduler may pick in the cycle of the admission, or when
-       the new write is an AXI write and the target a coherent write; then it
-       takes its own entry behind it
+       pinned by a forwarded read, admitted or merged into in the cycle
+       before, starvation-urgent, marked (a coherent write, or an entry that
+       a coherent request has marked, see Scheduling) or one that the
+       scheduler may pick in the cycle of the admission; then it takes its
+       own entry behind it. A coherent write can merge into an unmarked AXI
+       write
+   * - An AXI write whose W data has not all arrived, and another request to
+       its line
+     - Order free. The write is ordered at its admission, after its last
+       beat: a request admitted before it does not see its data, and one
+       admitted after it does
    * - Reads (or writes) of one port and one AXI ID with AxCACHE[1] = 0
        (non-modifiable), one subchannel
      - Dispatched in admission order. Reads and writes are ordered separately,
@@ -339,7 +364,9 @@ Where requests meet
        non-modifiable write never merges and is never merged into, and a
        non-modifiable read is never forwarded
    * - A coherent request and an AXI request to one line
-     - Order free; the ordering rule applies to the order admitted
+     - Order free; the ordering rule applies to the order admitted. The
+       pending requests of the line admitted before the coherent request are
+       marked and scheduled like coherent requests (Scheduling)
    * - A read return and a forwarded line for one ROB bank in the same cycle
      - The return is written first; the forwarded line waits in its buffer
 
@@ -430,22 +457,22 @@ the pick of the write that serves a forwarded read). Of the lines of a port
 whose last R beat has not been accepted, at most 4 are free. The checker must
 not report a refusal as an error.
 
-AXI reads and AXI writes are counted apart in each bank. An AXI read is not
-admitted while its bank already holds ``bank_queue_max`` (reset 3) AXI reads
-of the subchannel, and an AXI write is not admitted while its bank holds
-``bank_queue_max`` AXI writes. An entry is counted from its admission until the
-cycle after its command is sent, so a bank never holds more than
-``bank_queue_max`` AXI reads and as many AXI writes. Writes that wait for W
-data therefore never keep a read out of their bank. The AXI work ahead of a
-coherent request in one bank is at most 2 x ``bank_queue_max`` entries.
+AXI reads and AXI writes share one count per bank. An AXI request is not
+admitted while its bank already holds ``bank_queue_max`` (reset 3) AXI entries
+of the subchannel, reads and writes together. An entry is counted from its
+admission until the cycle after its command is sent, so a bank never holds
+more than ``bank_queue_max`` AXI entries. Every counted write has its data and
+can be picked, so the count never keeps the reads that a copy engine waits on
+out of their bank. The AXI work ahead of a coherent request in one bank is at
+most ``bank_queue_max`` entries.
 
 Arbitration
 ~~~~~~~~~~~
 
 The coherent queue goes first. The AXI heads (each port's read queue for the
-subchannel and, when its head maps there, its write queue) are arbitrated by
-weighted round robin across ports, and a port alternates between its read and
-write heads. A head that cannot be admitted (class, ROB line rule, bank cap, no
+subchannel and, when it maps there, its oldest complete write line) are
+arbitrated by weighted round robin across ports, and a port alternates between
+its read and write heads. A head that cannot be admitted (class, ROB line rule, bank cap, no
 free entry) does not take the slot from one that can.
 
 With QoS, each AXI port has one share account for both subchannels, filled in
@@ -480,6 +507,18 @@ Tiers, highest first: urgent, coherent, row hit, rest. The pick is the oldest
 eligible entry (in admission order) of the highest non-empty tier. A forwarded
 read needs no bank, is in the row-hit tier and is allowed in either mode.
 
+Coherent marks (default build). A coherent request is marked from its
+admission. When a coherent request is admitted, every pending entry of its
+line is marked too: the entries of the line's chain and the forwarded reads
+that pin a write of the line. An unmarked entry that a marked
+entry waits on, its line predecessor or its non-modifiable order predecessor,
+is marked one cycle later, so the mark spreads one step per cycle to every
+entry that the coherent request waits for. A marked entry is scheduled like a
+coherent request. It is in the coherent tier unless it is urgent, and it is
+allowed in either mode. A mark lasts until the entry is picked. A marked write
+is neither merged into nor forwarded from, so no request admitted after a
+coherent request can delay it or the entries it waits for.
+
 Modes. In read mode reads are allowed, and writes too while no read is pending.
 In write mode writes are allowed, and reads too while no write is pending.
 Urgent and coherent entries are allowed in either mode. Write mode starts when
@@ -510,25 +549,25 @@ A coherent request is picked within 256 cycles of its admission when the
 following hold in its subchannel:
 
 - At most Q = 4 coherent requests wait for any one bank.
-- The AXI entries of the request's bank are all reads or all writes.
-- No AXI write to the request's line waits for its W data. A request
-  chained behind such a write waits for the data however long the master
-  takes to send it.
+- No entry that the request waits for through its line waits on a
+  non-modifiable order predecessor of another bank.
 - At most one refresh of the bank's rank overlaps the wait. This holds when
   the refresh period is at least 256 + t_RFC cycles, as it is for DDR5 at
   360 MHz (about 1,400 cycles).
 - ``bank_queue_max`` is at most 3, ``wait_limit`` is at least 256 and the QoS
   latency limits are off (all three hold at reset).
 
-This covers a bank that the AXI ports keep saturated with reads while the home
-node keeps 16 reads outstanding per subchannel, 4 of them to other rows of that
-bank and 12 to other banks. The bound is worked out for a request C to the
-saturated bank b, with the bank timing of the test plan's back-end model.
-There, a command holds its bank against the next pick for t_miss = 16 cycles on
-a row miss (the busy time of 4 cycles, the row-miss time of 8, and 4 cycles
-from the pick through the command and the bank event until the bank counter is
-clear). A refresh holds the rank for t_RFC = 120 cycles, and a command picked
-just before it starts when it ends.
+This covers a bank that the AXI ports keep saturated with reads, writes or
+both, while the home node keeps 16 reads outstanding per subchannel, 4 of them
+to other rows of that bank and 12 to other banks. An AXI master that holds
+back W data holds back only its own writes, which are not admitted until their
+data has arrived, so it cannot lengthen the wait. The bound is worked out for
+a request C to the saturated bank b, with the bank timing of the test plan's
+back-end model. There, a command holds its bank against the next pick for
+t_miss = 16 cycles on a row miss (the busy time of 4 cycles, the row-miss time
+of 8, and 4 cycles from the pick through the command and the bank event until
+the bank counter is clear). A refresh holds the rank for t_RFC = 120 cycles,
+and a command picked just before it starts when it ends.
 
 Only these entries of bank b can be picked before C:
 
@@ -536,16 +575,23 @@ Only these entries of bank b can be picked before C:
   coherent request that no longer waits, so it is not one of the Q.
 - The older coherent requests that wait for bank b, at most Q - 1 of them,
   because the coherent tier is picked oldest first.
-- The AXI entries of bank b admitted before C, at most ``bank_queue_max``
-  reads and as many writes. Each of them can already be urgent, and the
-  urgent tier is above the coherent tier in either mode.
+- The AXI entries of bank b admitted before C, at most ``bank_queue_max`` of
+  them, reads and writes together. Each of them can already be urgent, and
+  the urgent tier is above the coherent tier in either mode. The AXI entries
+  of C's line are among them. They are marked at C's admission, so they are
+  picked ahead of C in the coherent tier rather than waiting for urgency.
 
-Non-urgent AXI entries never go ahead of C, because the coherent tier is above
-the row-hit and rest tiers and C is eligible whenever its bank is ready. An
-AXI entry admitted after C can go ahead of C only by turning urgent, and it
+C and the entries it waits for are marked, so no later request can pin them
+with a forward or hold them with a merge.
+
+Non-urgent, unmarked AXI entries never go ahead of C, because the coherent
+tier is above the row-hit and rest tiers and C is eligible whenever its bank
+is ready and the entries of its line ahead of it have been picked. An AXI
+entry admitted after C can go ahead of C only by turning urgent, and it
 cannot do so in time. It would need ``wait_limit`` cycles of waiting while
 eligible, or ``starve_threshold`` bypasses by picks of younger entries of its
-bank, and every entry picked from the bank before C is older than C.
+bank, and every entry picked from the bank before C is older than C. It is
+never marked on C's account, because it is not ahead of C on C's line.
 
 Every command ahead of C is counted as a row miss. The coherent requests to
 other rows can be picked between the AXI entries in any order, the AXI entries
@@ -554,11 +600,11 @@ a rank with all its banks precharged. Note that the test plan's back-end model
 keeps the row open through a refresh, so the command after it can be a row hit
 there. The bound does not rely on this.
 
-Outside bank b, each older coherent request to another bank can take one cycle
-in which C could have been picked. The subchannel has 16 coherent credits, so
-at most 16 - Q such requests are outstanding. An urgent entry of another bank
-would take one cycle too, and there is none in this case, because the other
-banks hold only coherent requests, which are picked oldest first.
+Outside bank b, each older coherent request or marked entry of another bank
+can take one cycle in which C could have been picked. The subchannel has 16
+coherent credits, so at most 16 - Q such coherent requests are outstanding.
+In this case the other banks hold no AXI entry, so none is marked and none is
+urgent.
 
 .. list-table::
    :header-rows: 1
@@ -571,24 +617,25 @@ banks hold only coherent requests, which are picked oldest first.
      - t_RFC = 120
    * - The older coherent requests to bank b, each a row miss
      - (Q - 1) x t_miss = 48
-   * - The AXI entries of bank b admitted before C, each urgent and a row
-       miss (A = ``bank_queue_max`` = 3, all reads or all writes)
+   * - The AXI entries of bank b admitted before C, each urgent or marked and
+       a row miss (A = ``bank_queue_max`` = 3, reads and writes together)
      - A x t_miss = 48
    * - Picks of older coherent requests to other banks, one cycle each
      - 16 - Q = 12
    * - Total
      - 244
 
-In general the bound is t_RFC + (Q + A) x t_miss + 16 - Q cycles, with A the
-AXI entries of bank b admitted before C. The reset value of
-``bank_queue_max`` (3) is the largest that meets the target, because a cap of 4
-gives 260 cycles and a cap of 16 gives 452. Reads and writes are capped apart,
-so a bank that holds both AXI reads and AXI writes can have A = 6 entries ahead
-of C, and the bound is then 292 cycles, above the target. The target holds
-there only with a cap of 1 (228 cycles), which misses the row-hit and dispatch
-targets. You can raise the cap where the coherent bound is not needed. Note
-that the bound grows by Q + A cycles for each cycle added to t_miss, so a
-change in the pick pipeline or the back-end timing needs it worked again.
+In general the bound is t_RFC + (Q + A) x t_miss + 16 - Q + M cycles, with A
+the AXI entries of bank b admitted before C and M the marked or urgent
+entries of other banks picked while C waits. The reset value of
+``bank_queue_max`` (3) is the largest that meets the target, because a cap of
+4 gives 260 cycles and a cap of 16 gives 452. You can raise the cap where the
+coherent bound is not needed. Note that the bound grows by Q + A cycles for
+each cycle added to t_miss, so a change in the pick pipeline or the back-end
+timing needs it worked again. An entry ahead of C that waits on a
+non-modifiable order predecessor in another bank adds that bank's service
+time, up to t_miss for each such step, which is why the second condition is
+there.
 
 The bound does not hold when more coherent requests wait for one bank. With
 all 16 coherent requests of a subchannel on other rows of one bank, the 15
@@ -709,6 +756,12 @@ outstanding, both pools, forward buffers and the ROB are empty, and the block
 holds all 32 coherent credits (always true in the min build). A write to a
 protected register outside QUIESCE with IDLE, or with an illegal value, is
 refused with PSLVERR, changes nothing and sets a sticky error bit.
+
+While QUIESCE is set the AXI ports take no new AW, and they take AR only
+while some port holds an accepted write whose W data is incomplete (AXI
+ports). IDLE
+therefore stays low until that data has arrived and every request has
+completed.
 
 Performance targets
 -------------------

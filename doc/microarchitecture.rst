@@ -14,8 +14,9 @@ Units
 Unit               Instances   Owns
 =================  ==========  ====================================================
 lmf_top            1           Ports, reset synchronizer, back-end opening, IDLE
-lmf_axi_port       3           Burst tables, splitters, line queues, W steering,
-                               B posting, R buffer and beat formatting
+lmf_axi_port       3           Burst tables, splitters, read line queues, write
+                               line buffers, B posting, R buffer and beat
+                               formatting
 lmf_addr_map       7           Line address to subchannel and DRAM coordinates
                                (one per AXI port side and one in the coherent port)
 lmf_subch          2           Wrapper of the five units below
@@ -48,18 +49,21 @@ Cycles are numbered by the clock edge that ends them. A read accepted on AR at
 edge 0 is split and mapped in cycle 1, admitted in cycle 2, qualified in
 cycle 3, tiered in cycle 4 and selected in cycle 5, and the back end samples the
 command at edge 6. A write whose only W beat comes with its AW takes the same
-cycles. Its beat is written at edge 3, so ``data_complete`` is high in cycle 4,
-before the write reaches the select stage.
+cycles. Its beat is collected into the port's line buffer at edge 1, with the
+split, the line is admitted in cycle 2 and written into the write buffer at
+edge 3, so ``data_complete`` is high in cycle 4, before the write reaches the
+select stage.
 
 ====  =========================================================================
 Edge  What is registered
 ====  =========================================================================
 0     AR handshake (or AW with its first W beat)
-1     Line request in the port's per-subchannel queue; ring slot written
+1     Line request in the port's per-subchannel queue; ring slot written;
+      a write line complete in the port's line buffer
 2     ``alloc``; from the lookup: hazard state, pool free list and class count
 3     Qualify vector; from ``alloc``: scheduler entry, valid bit and age row,
-      bank-tracking entry and counts, write-buffer clear of the line; a W beat
-      steered from ``alloc`` is written this edge
+      bank-tracking entry and counts; the admitted line's data written into
+      the write buffer from ``alloc``
 4     Tier vector and the candidate vector
 5     Select: scheduler valid bit, credits, dispatch register, write-buffer read
       address and ``pick``
@@ -85,10 +89,14 @@ Signals between units
 
 Line requests
   Each AXI port offers the head of each per-subchannel read queue
-  (``rd_req_valid``, ``rd_req``) and the head of its one write queue
+  (``rd_req_valid``, ``rd_req``) and its oldest complete write line
   (``wr_req_valid`` has one bit per subchannel, set for the head's subchannel).
-  Admission pops a head with ``rd_req_pop`` or ``wr_req_pop`` in the cycle that
-  it admits it.
+  A write line is offered only once every beat of its line request has been
+  collected, and the last line of a burst only while the port's B queue has
+  room for its response. Write lines are offered in split order, one at a
+  time. Admission pops a head with ``rd_req_pop`` or ``wr_req_pop`` in the
+  cycle that it admits it. A popped write line keeps its data and mask in the
+  port through the next cycle, in which ``alloc`` names it.
 
 Lookup
   ``lookup`` is combinational in the admission cycle. ``lookup.valid`` means that
@@ -167,6 +175,38 @@ Entry state into qualify and select
   without the clear of a new allocation, because a line being allocated is
   never a candidate.
 
+Coherent marks
+  The hazard unit keeps a mark per entry (default build). At the lookup edge
+  of a coherent request, merged or not, it marks every valid entry of the
+  request's line, except the entry that ``pick`` names. At every edge it also
+  marks each valid entry that a marked entry waits on: the line predecessor
+  of a marked entry with ``has_pred`` set, and the order predecessor of a
+  marked entry with ``order_has_pred`` set. The mark of an entry clears at the
+  edge that ends the cycle in which ``pick`` names it, and the clear wins over
+  a mark of the same edge. A new entry starts unmarked, and a coherent
+  request's own entry is marked at its lookup edge, so every coherent entry
+  is marked for its whole life and a reused entry never keeps a mark.
+
+  The line compare of the lookup is the one the CAM already makes for every
+  entry. Its result for the entries that are not tails goes only into the
+  mark registers, so the lookup path does not grow. The marks of the
+  predecessors are found from registers alone: each marked entry decodes its
+  ``pred`` and ``order_pred``, and each entry ORs the decodes that name it
+  (64 x 64 per link).
+
+  The marks go to the scheduler as a register (``marked``). Qualify treats an
+  entry as coherent when its class is coherent or it is marked: it is allowed
+  in either mode and enters the coherent tier unless it is urgent. A
+  coherent request is marked in the cycle in which ``alloc`` names it, so it
+  qualifies as before. A lookup neither merges into nor forwards from a marked
+  write. A coherent write can still merge into an unmarked tail, which its own
+  lookup marks at the same edge.
+
+  The forwarded reads that pin a write of the coherent request's line are
+  marked with the line. A write marked later through an order link keeps
+  unmarked pins, and these go in the row-hit tier, in either mode, without
+  a bank.
+
 Candidates
   ``select_candidate[e]`` is registered at the same edge as the tier vector
   and is high in the cycle in which entry ``e`` is a candidate of any tier of
@@ -187,28 +227,64 @@ Row-hit hold
   it counts its cycles toward ``wait_limit``.
 
 Write data
-  A writer offers a beat (``wbuf_wr``: entry, data, strobe, ``last``) with a
-  valid/ready handshake; the beat is written at the edge where both are high.
-  ``last`` marks the final beat of a line request. ``complete_now[e]`` is high in
-  the cycle a last beat for line ``e`` is being written, and ``data_complete[e]``
-  is high from the next cycle until entry ``e`` is allocated to a new write.
-  The allocation clears the line's byte enables and ``data_complete`` at the
-  edge that ends the cycle in which ``alloc`` names it. A beat written at that
-  edge is kept, and a last beat sets ``data_complete``. The write buffer's
-  outputs to the hazard unit (``data_complete`` and ``all_bytes``) apply the
-  clear of ``alloc`` already in that cycle, so a lookup never sees the state of
-  a line's previous occupant.
+  Each AXI port collects the beats of its write line requests in two line
+  buffers (data and byte mask), in split order, with each beat's strobes
+  masked to its lanes. The splitter lists every run, dropped or not, and the
+  oldest W beat goes into the buffer being filled with the lanes of the run at
+  the head of that list. When the list is empty the run being split is used
+  directly, so the only beat of a write that comes with its AW completes its
+  line at edge 1. A buffer holds its line from the run's last beat until the
+  line is popped. A line request whose run is dropped (an error response)
+  fills a buffer in the same way and leaves the port's order when it reaches
+  the head, without admission.
+
+  Two buffers keep one line per cycle for full-width bursts: a buffer popped
+  at a lookup edge is read by the write buffer in the next cycle and can take
+  a new beat at the edge that ends it. The popped line is the one just behind
+  the head, so the port needs no other record of it.
+
+  Every admitted line, a new AXI write, an AXI merge or a coherent write, is
+  written into the write buffer at the edge that ends the cycle in which
+  ``alloc`` names it. The source that ``alloc`` names offers the line
+  (``wbuf_wr``: entry, data, byte mask ``strb``, ``last`` set) in that cycle:
+  the entry of a new write, or the target of a merge. A subchannel admits one
+  request per cycle, so exactly one writer offers a line in any cycle, and the
+  write buffer takes it at once. The write address and data come from
+  registers, never from the combinational lookup.
+
+  The write buffer has no arbiter. ``wbuf_wr_ready`` equals
+  ``wbuf_wr_valid``, and the line is selected by an AND-OR of the four
+  writers. The min build has no coherent writer, so its input is ignored.
+  Assertions check that at most one writer offers a line at an edge, that a
+  line is written only in a cycle whose ``alloc`` names a write to that line
+  from that writer, that every write in ``alloc`` brings its line, and that
+  ``last`` is set.
+
+  For a new write the write replaces the clear of the line: the byte enables
+  are loaded from the mask and ``data_complete`` is set. For a merge the mask
+  is ORed into the target's byte enables. ``complete_now[e]`` is high in the
+  cycle in which line ``e`` is written. The write buffer's outputs to the
+  hazard unit (``data_complete`` and ``all_bytes``) apply the clear of
+  ``alloc`` already in that cycle, so a write admitted in the cycle before a
+  lookup reads as incomplete, and a lookup never sees the state of a line's
+  previous occupant.
 
   A merge sets ``merge_pending`` of the target in the hazard unit at the
-  merge's lookup edge, and it clears at the edge at which the merged line's last
-  beat is written (``complete_now``, which goes to the hazard unit only). The
-  data of a merged write is steered from ``alloc``, so it is written at the
-  edge after the lookup at the earliest. This holds for coherent writes too,
-  whose data is written at that edge. A target takes a merge only while its
-  data is complete and no merge is pending, so no last beat for it can be
-  written at the edge of the merge's lookup. Should both fall on one edge, the
-  set wins, so that a merge can never be lost. The select stage picks a write
-  at the earliest in the cycle after its last beat is written.
+  merge's lookup edge, and the merged line is written at the next edge, which
+  clears it. The target is therefore masked from the select stage for exactly
+  the cycle in which its merged data is written. A target takes a merge only
+  while its data is complete and no merge is pending, so no two lines are
+  written for one target at one edge. The select stage picks a write at the
+  earliest in the cycle after its line is written.
+
+  A port pushes a burst's B response at the edge at which the burst's last
+  line is written into the write buffer, or, for a burst whose last run is
+  dropped, at the edge at which that run leaves the port's order. Lines and
+  dropped runs leave in split order, so responses are pushed in AW order and
+  never ahead of an earlier line of the burst. A dropped last run does not
+  leave in a cycle in which a written line pushes its response, which keeps
+  the B queue to one push per edge. The queue holds 8 responses, and the room
+  check counts the push of the line being written.
 
 Write-buffer read
   In the select cycle the scheduler drives the read address of the line RAM:
@@ -220,29 +296,33 @@ Write-buffer read
 
   The RAM returns unknown bits for the bytes that are written at the edge at
   which they are read, so the write buffer answers that case with its own
-  bypass. It registers the entry, data and strobe of every beat at the write
+  bypass. It registers the entry, data and mask of every line at the write
   edge. In the next cycle it compares that entry with the line that ``pick``
   names and, on a match, replaces the written bytes of the RAM data. Both
   sides of the compare are registers. The pick pipeline never reads a line at
-  the edge at which a beat is written into it: a write is picked only with its
+  the edge at which a line is written into it: a write is picked only with its
   data complete and no merge pending, and a forwarded read's source is
   complete and pinned. The bypass therefore covers a collision that the
   pipeline does not make today. An assertion checks the bypassed bytes and
   counts the collisions.
 
 Bank counts
-  Bank tracking counts the entries of each bank, and among them the AXI reads
-  and the AXI writes apart. A count rises at the edge that ends the cycle in
-  which ``alloc`` names the entry (edge 3 of the table above) and falls at the
-  edge that ends the cycle in which ``pick`` names it. Admission refuses an
-  AXI read to a bank whose AXI read count, plus the entry that ``alloc`` holds
-  for that bank if it is an AXI read, has reached ``bank_queue_max``. An AXI
-  write is refused in the same way against the AXI write count and an AXI
-  write in ``alloc``. Admission takes one request per cycle, so each sum
-  counts every earlier admission of its kind and neither cap is ever
-  exceeded. The check does not take out the entry that ``pick`` names, so a
-  slot freed by a pick in cycle P can be taken by a lookup in P+2 at the
-  earliest.
+  Bank tracking counts the entries of each bank, and among them the AXI
+  entries, reads and writes together. A count rises at the edge that ends the
+  cycle in which ``alloc`` names the entry (edge 3 of the table above) and
+  falls at the edge that ends the cycle in which ``pick`` names it. Admission
+  refuses an AXI request to a bank whose AXI count, plus the entry that
+  ``alloc`` holds for that bank if it is an AXI entry, has reached
+  ``bank_queue_max``. Admission takes one request per cycle, so the sum counts
+  every earlier admission and the cap is never exceeded. The check does not
+  take out the entry that ``pick`` names, so a slot freed by a pick in cycle P
+  can be taken by a lookup in P+2 at the earliest.
+
+  Bank tracking gives admission one full flag per bank (``bank_full``),
+  formed only from the registered count and the registered ``alloc``, so it
+  settles early in the admission cycle. An AXI write that then merges takes
+  no entry and is not counted, but it is refused at a full bank like any
+  other AXI request, because the flag is read before the lookup.
 
   The last-to-bank hint of a command is set when the bank's count, with the
   entry that ``alloc`` holds added and the entry that ``pick`` names taken

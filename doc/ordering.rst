@@ -99,13 +99,15 @@ hold in the admission cycle:
 * the tail is not starvation-urgent,
 * the tail is not a select candidate (``select_candidate``),
 * neither the new write nor the tail is non-modifiable (AxCACHE[1] = 0), and
-* the new write is not an AXI write to a tail that is a coherent write.
+* the tail is not marked (a coherent write, or an entry that a coherent
+  request has marked).
 
-An AXI write never merges into a coherent write, because the merged write's W
-data can arrive any number of cycles later and the coherent write would wait
-for it past the coherent wait bound. The AXI write takes its own entry behind
-the coherent write instead. A coherent write can still merge into an AXI write
-or into another coherent write, because it brings its data with the request.
+Every write brings its data to admission, so a merge never makes its target
+wait for data. It still masks the target from the select stage for one
+cycle, and a stream of merges timed at the target's ready points could hold a
+coherent write, or an entry it waits for, back past the coherent wait bound.
+A marked write therefore takes no merge, and the new write takes its own
+entry behind it. A coherent write can merge into an unmarked AXI write.
 
 The select stage reads only registered state, so it cannot see a merge in the
 cycle of the lookup. A merge into a write that the select stage picks in that
@@ -116,19 +118,17 @@ already gone from the lookup's view, and a write that is not a candidate
 cannot be picked in the lookup cycle.
 
 A merged write takes no entry. ``merge_pending`` of the target is set at the
-merge's lookup edge and cleared at the edge where the merged write's last
-beat is written into the target's line (``complete_now`` of the target). While
-it is set the target is neither merged into again nor used for forwarding. The
-target is picked at the earliest in the cycle after that last beat is written,
-so no beat is ever written into a line at the edge at which it is read. The
-select stage must mask its candidates with the registered ``merge_pending``,
-because a merge can land after the target has qualified.
+merge's lookup edge and cleared at the next edge, where the merged line is
+written into the target's line from ``alloc`` (``complete_now`` of the
+target). While it is set the target is neither merged into again nor used for
+forwarding. The target is picked at the earliest in the cycle after the merged
+line is written, so no line is ever written at the edge at which it is read.
+The select stage must mask its candidates with the registered
+``merge_pending``, because a merge can land after the target has qualified.
 
-The merged data, AXI or coherent, is written at the edge after the lookup at
-the earliest, because its beats are steered from ``alloc``. No last beat for
-the target can be written at the lookup edge itself, because the target's
-data is complete and no earlier merge is pending. Should a set and a clear of
-``merge_pending`` still fall on one edge, the set wins.
+No line for the target can be written at the lookup edge itself, because the
+target's data is complete and no earlier merge is pending. Should a set and a
+clear of ``merge_pending`` still fall on one edge, the set wins.
 
 The merge and forward checks read the tail's ``data_complete`` and its
 full-byte flag with the clear of the registered ``alloc`` applied. A write
@@ -144,8 +144,10 @@ Forwarding
 
 In builds with forwarding, a read is served from the write buffer when its
 line's tail is a write with complete data, all 64 byte enables set, no
-pending merge, no starvation urgency and no select candidacy, and the read is
-modifiable. The read takes a pool entry and a ROB line, is marked forwarded,
+pending merge, no starvation urgency, no coherent mark and no select
+candidacy, and the read is modifiable. A stream of forwarded reads can keep a
+write pinned without end, so a coherent write, and every entry a coherent
+request waits for, takes none. The read takes a pool entry and a ROB line, is marked forwarded,
 and does not join the chain. It pins the write until the read's registered
 pick. Several forwarded reads can pin one write, and the pin count falls only
 at the registered pick of one of them.
@@ -221,24 +223,25 @@ Flow-control loops
 The pool, the write buffer, the ROB and the back-end credits form loops that
 could close into a deadlock. They stay live because of these rules:
 
-* Every AXI read class in use keeps a reserve of at least one entry. Writes
-  that wait for W data then cannot take the last entries from the reads that a
-  copy engine waits on before it sends that W data. With a write alpha of one
-  the dynamic threshold alone leaves room, but with a larger alpha and no read
-  reserve the writes can hold the whole shared part.
+* An AXI write is admitted only with all of its data, so no pool entry,
+  write-buffer line or bank count is ever held by a write that waits for W
+  data. A copy engine's writes wait in its port's line buffers and burst
+  table, and the reads it waits on reach the pool past them.
+* Every AXI read class in use keeps a reserve of at least one entry (a rule
+  of the registers). The loops stay live without it, because admitted writes
+  always drain, but it keeps reads admitted while writes hold the shared
+  part.
 * Every AXI port keeps a reserve of at least one ROB line in each half, and
   the reserves fit in the AXI lines of the half. Other ports take only their
   own reserves and the shared part, so a port that holds no line in a half can
   always take one there.
-* AXI reads and AXI writes are capped apart in each bank. Writes that wait for
-  W data can fill only the write count of their bank, and the reads that a
-  copy engine waits on before it sends that W data still reach the bank. With
-  one count for both, ``bank_queue_max`` such writes to one bank keep every
-  read of that bank out, and the W data never comes.
+* AXI reads and AXI writes share one count per bank. Every counted entry can
+  be picked once its bank is ready, so the count always falls.
 * The coherent reserve in the pool and in the ROB covers every coherent
   credit, so a coherent request always finds an entry.
-* A write's W data is taken only once the write is admitted, and a port's
-  writes are admitted in order.
+* A port takes W beats into its two line buffers in AW order and offers its
+  write lines in order. A full line buffer waits only for admission, which
+  needs nothing from the port's W channel.
 * The class allowance and the ROB line rule never count fewer entries or
   lines than are in use. The allowance counts a freed entry two cycles after
   the free, and the ROB line rule counts a freed line in the cycle of the
@@ -289,18 +292,18 @@ test name, where one is given, is the name in the suite.
      - Expected outcome
    * - Select masks ``merge_pending``
      - Complete write W to line L qualifies. A second write to L merges into W
-       in the next cycle, before W is a select candidate, and its W beat is
-       held for 5 to 20 cycles
-     - W is dispatched before the merged beat lands, and the merged write is
-       lost
-     - W waits for the merged beat, and a later read of L returns the bytes of
-       both writes
+       in the next cycle, before W is a select candidate, so its line is
+       written in the cycle in which W can first be selected
+     - W's line is read at the edge at which the merged line is written, and
+       the merged bytes miss the command
+     - W is picked at the earliest in the cycle after the merged line is
+       written, and a later read of L returns the bytes of both writes
    * - Select masks ``data_complete``
-     - Write W to line L whose W beat is held back. Repeat with the beat
-       written 2, 3 and 4 cycles after W's admission, so that the last beat
-       lands before, in and after W's first select cycle
-     - W is dispatched without its data (qualify no longer waits for it)
-     - W is picked at the earliest in the cycle after its beat is written,
+     - Write W to line L admitted into an idle subchannel with its data, its
+       line written at the edge after its lookup
+     - W could be selected before its line is written if qualify ran ahead of
+       the write
+     - W is picked at the earliest in the cycle after its line is written,
        and a later read of L returns W's data
    * - No forward from a select candidate
      - Full-line write W to line L with its data, into an idle block. A read
@@ -338,13 +341,12 @@ test name, where one is given, is the name in the suite.
        (``wr_reuse_forward``)
      - In an otherwise idle subchannel, a full-line write T to line L1 is
        picked, so that its entry (entry 0) is free again. A write N to line L2
-       is looked up into that entry with its W beat held back 10 cycles. In
-       the cycle after N's lookup, a read of L2 is looked up. Repeat with a
+       is looked up into that entry, and in the cycle after N's lookup, while
+       N's line is being written, a read of L2 is looked up. Repeat with a
        partial write to L2 in place of the read
      - The read is forwarded from N with T's bytes. The partial write merges
-       into N, N's own last beat clears ``merge_pending``, and N is
-       dispatched before the merged beat lands, so its bytes are lost after
-       an OKAY B
+       into N, and N's own line write clears ``merge_pending``, so the merged
+       line and N's line are written in the wrong order
      - The read chains behind N and returns N's data from DRAM. The partial
        write takes its own entry behind N, and a later read of L2 returns the
        bytes of both writes
@@ -367,8 +369,9 @@ test name, where one is given, is the name in the suite.
        won, W could be dispatched without it. If the set won over a clear
        of the same edge, W would never be picked
      - The coherent data is written at the edge after the lookup and clears
-       ``merge_pending``. W is dispatched with the bytes of both writes, the
-       read returns them, and nothing waits past its watchdog
+       ``merge_pending``. W is marked by the coherent write and is dispatched
+       with the bytes of both writes, the read chains behind it and returns
+       them, and nothing waits past its watchdog
    * - Registered ``be_refresh_busy`` (``refresh``)
      - ``be_refresh_busy`` rises and falls while reads to the rank are in
        every stage of the pick pipeline
@@ -420,13 +423,16 @@ test name, where one is given, is the name in the suite.
      - The read waits for W on its order token while it pins W, and neither is
        ever picked
      - The read chains behind W, and both are picked
-   * - Read reserve of one entry or more
-     - Read reserves of 0 and a write alpha of 2. Two ports each send a read to
-       subchannel 0 and then a write to subchannel 0 whose W data waits for
-       that read's R data
-     - Both writes hold the shared entries, the reads are never admitted, and
-       the W data never comes
-     - Refused by configuration. With the reset reserves both writes complete
+   * - AXI write admitted only with its data
+     - Two ports each send a read to subchannel 0 and then a write to
+       subchannel 0 whose W data waits for that read's R data. In the model,
+       read reserves of 0 and a write alpha of 2, or a write alpha of 2 and a
+       bank cap of 2 in the min build
+     - The model run with writes admitted before their data deadlocks. Both
+       writes hold the shared entries (or the bank count), the reads are
+       never admitted, and the W data never comes
+     - Both writes wait in their ports' line buffers, both reads are admitted
+       and answered, and then both writes complete
    * - ROB reserve of one line per port
      - Reserves of 1 (port 1 keeps 4 in the min build) and a cap of 48 (64) for
        port 2, which takes every line of subchannel 0 that it may, held behind
@@ -439,12 +445,15 @@ test name, where one is given, is the name in the suite.
      - Reserve 0 is refused by configuration. Port 2 holds exactly its reserve
        plus the shared part, each older read takes its reserved line at once,
        and every read is answered in ID order
-   * - Reads and writes capped apart in each bank
+   * - Writes admitted with their data, one count per bank
+       (``bank_cap_copy``)
      - Port 0 is a copy engine and sends the W data of each write only once
        the R data of its read has arrived. It sends ``bank_queue_max``
        single-line writes to distinct rows of one bank, then one read of
        another row of that bank for each write, with ``bank_queue_max`` 16
        and again with 4
-     - The writes fill the bank's count, every read is refused by the bank
-       cap, and no W data is ever sent
-     - Every read is admitted and answered, and then every write completes
+     - With writes admitted before their data, the writes fill the bank's
+       count, every read is refused by the bank cap, and no W data is ever
+       sent
+     - The writes wait in the port without their data, every read is
+       admitted and answered, and then every write completes

@@ -164,8 +164,8 @@ ADM_ROB_RESERVE   6:0    PORT0, 1, 2       ROB lines of each half kept for the p
                                            lane)
 ADM_ROB_CAP       6:0    PORT0, 1, 2       ROB lines that the port may hold in each half
                                            (one per lane)
-ADM_BANK_QUEUE    5:0    MAX               AXI reads (writes) to a bank are refused while the
-                                           bank holds this many AXI reads (writes)
+ADM_BANK_QUEUE    5:0    MAX               AXI requests to a bank are refused while the bank
+                                           holds this many AXI reads and writes together
 ADM_WEIGHT        3:0    PORT0, 1, 2       Weight of the port in admission arbitration
                                            (one per lane)
 SCH_WATERMARK     6:0    WRITE_HIGH        Pending writes that start write mode
@@ -226,9 +226,11 @@ Reprogramming the block
 
 You change the protected registers only while the block is quiesced and idle:
 
-1. Write 1 to CTRL.QUIESCE. The AXI ports stop accepting AR and AW but still
-   take the W beats of bursts they have accepted, and the coherent port raises
-   its quiesce request and collects its credits.
+1. Write 1 to CTRL.QUIESCE. The AXI ports stop accepting AW but still take the
+   W beats of bursts they have accepted. They stop accepting AR too, except
+   while some port still waits for W beats of an accepted burst, so that a
+   copy engine can fetch the data of its writes. The coherent port raises its
+   quiesce request and collects its credits.
 2. Poll STATUS.IDLE until it reads 1.
 3. Write the protected registers.
 4. Write 0 to CTRL.QUIESCE.
@@ -307,9 +309,8 @@ cap below the reserve would leave reserved lines that the port can never use.
 At reset each port keeps 4 lines of each half, and its cap is every AXI line
 of the half (48, or 64 in the min build). A port then holds at most its
 reserve plus the shared part for any legal reserves, and a port of high
-weight is free to take the lines that its share needs. The read reserves keep writes that wait for W data from taking every
-entry that the reads supplying that data would need; without them a copy
-engine can deadlock the pool.
+weight is free to take the lines that its share needs. The read reserves keep
+some entries for reads while writes hold the shared part of the pool.
 
 Errors and interrupt
 --------------------
