@@ -6,7 +6,9 @@ const
   NumPorts: 2;
   NumSubch: 2;
   ReadSlots: 2;
-  WriteSlots: 1;
+  WriteSlots: 2;
+  BurstLines: 1;
+  LineBuffers: 1;
 
   PoolSize: 3;
   ReserveCoh: CohEn ? 1 : 0;
@@ -14,6 +16,7 @@ const
   ReserveWrite: 0;
   SharedSize: PoolSize - ReserveCoh - ReserveRead - ReserveWrite;
   AlphaWrite: 1;
+  BankQueueMax: 2;
 
   RobBankLines: 3;
   RobCohLines: CohEn ? 1 : 0;
@@ -33,6 +36,8 @@ type
   WriteIndex: 0..WriteSlots - 1;
   ReadCount: 0..ReadSlots;
   WriteCount: 0..WriteSlots;
+  LineIndex: 0..BurstLines - 1;
+  LineCount: 0..BurstLines;
   PoolCount: 0..PoolSize;
   CreditCount: 0..BeCredits;
   RobCount: 0..RobBankLines;
@@ -40,7 +45,6 @@ type
   ClassKind: enum {ClassCoh, ClassRead, ClassWrite};
 
   ReadPhase: enum {ReadQueued, ReadAdmitted, ReadIssued, ReadReturned};
-  WritePhase: enum {WriteQueued, WriteAdmitted};
   CohPhase: enum {CohIdle, CohQueued, CohAdmitted, CohIssued};
 
   ReadReq: record
@@ -49,9 +53,11 @@ type
   end;
 
   WriteReq: record
-    phase: WritePhase;
-    subch: Subch;
+    lines: LineCount;
+    subch: array [LineIndex] of Subch;
     copy: boolean;
+    filled: LineCount;
+    admitted: LineCount;
   end;
 
   PortState: record
@@ -71,7 +77,6 @@ type
     credits: CreditCount;
     port_reads_inflight: array [Port] of CreditCount;
     coh_read_inflight: boolean;
-    writes_inflight: CreditCount;
   end;
 
 var
@@ -99,16 +104,14 @@ begin
     endfor;
   else
     count := complete_writes[s];
-    for p: Port do
-      for i: WriteIndex do
-        if i < ports[p].write_count & ports[p].writes[i].phase = WriteAdmitted
-           & ports[p].writes[i].subch = s then
-          count := count + 1;
-        endif;
-      endfor;
-    endfor;
   endif;
   return count;
+end;
+
+-- AXI reads and writes of a bank, from admission to pick
+function bank_axi_count(s: Subch): PoolCount;
+begin
+  return occupancy(s, ClassRead) + occupancy(s, ClassWrite);
 end;
 
 function reserve_of(c: ClassKind): PoolCount;
@@ -205,18 +208,54 @@ begin
         endexists);
 end;
 
-function write_head(p: Port; i: WriteIndex): boolean;
+-- Lines collected in the port's line buffers and not yet admitted
+function buffered_lines(p: Port): 0..WriteSlots * BurstLines;
+var count: 0..WriteSlots * BurstLines;
 begin
-  return i < ports[p].write_count & ports[p].writes[i].phase = WriteQueued
+  count := 0;
+  for i: WriteIndex do
+    if i < ports[p].write_count then
+      count := count + ports[p].writes[i].filled - ports[p].writes[i].admitted;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- Oldest burst of the port still owed W data
+function data_head(p: Port; i: WriteIndex): boolean;
+begin
+  return i < ports[p].write_count
+    & ports[p].writes[i].filled < ports[p].writes[i].lines
     & !(exists j: WriteIndex do
-          j < i & ports[p].writes[j].phase = WriteQueued
+          j < i & ports[p].writes[j].filled < ports[p].writes[j].lines
         endexists);
+end;
+
+-- Subchannel of the port's oldest collected line, if there is one
+function write_head(p: Port; s: Subch): boolean;
+begin
+  return ports[p].write_count > 0
+    & ports[p].writes[0].admitted < ports[p].writes[0].filled
+    & ports[p].writes[0].subch[ports[p].writes[0].admitted] = s;
+end;
+
+-- Collect a plain write's line once it is the oldest owed and a buffer is
+-- free. Holding it back longer would only delay its admission, because no
+-- other rule reads it, so the states in between are left out.
+procedure collect_plain(p: Port);
+begin
+  for i: WriteIndex do
+    if data_head(p, i) & !ports[p].writes[i].copy
+       & buffered_lines(p) < LineBuffers then
+      ports[p].writes[i].filled := ports[p].writes[i].filled + 1;
+    endif;
+  endfor;
 end;
 
 function credits_held(s: Subch): 0..BeCredits + NumPorts + 1;
 var count: 0..BeCredits + NumPorts + 1;
 begin
-  count := back_end[s].credits + back_end[s].writes_inflight;
+  count := back_end[s].credits;
   if back_end[s].coh_read_inflight then count := count + 1; endif;
   for p: Port do
     count := count + back_end[s].port_reads_inflight[p];
@@ -275,7 +314,6 @@ begin
     back_end[s].credits := BeCredits;
     for p: Port do back_end[s].port_reads_inflight[p] := 0; endfor;
     back_end[s].coh_read_inflight := false;
-    back_end[s].writes_inflight := 0;
   endfor;
 end;
 
@@ -291,35 +329,46 @@ ruleset p: Port; s: Subch do
     ports[p].read_count := ports[p].read_count + 1;
   end;
 
-  -- A copy engine holds the W data until its reads have finished
-  ruleset copy: boolean do
+  -- A copy write only comes with a read of its port to wait for
+  ruleset copy: boolean; lines: 1..BurstLines; last: Subch do
     rule "AW accepted"
       ports[p].write_count < WriteSlots & (!copy | ports[p].read_count > 0)
-      & ports[p].budget > 0
+      & ports[p].budget >= lines & (lines > 1 | last = s)
     ==>
+    var w: WriteIndex;
     begin
-      ports[p].budget := ports[p].budget - 1;
-      ports[p].writes[ports[p].write_count].phase := WriteQueued;
-      ports[p].writes[ports[p].write_count].subch := s;
-      ports[p].writes[ports[p].write_count].copy := copy;
+      ports[p].budget := ports[p].budget - lines;
+      w := ports[p].write_count;
+      ports[p].writes[w].lines := lines;
+      for l: LineIndex do
+        if l = 0 then
+          ports[p].writes[w].subch[l] := s;
+        elsif l < lines then
+          ports[p].writes[w].subch[l] := last;
+        endif;
+      endfor;
+      ports[p].writes[w].copy := copy;
+      ports[p].writes[w].filled := 0;
+      ports[p].writes[w].admitted := 0;
       ports[p].write_count := ports[p].write_count + 1;
+      collect_plain(p);
     end;
   endruleset;
 endruleset;
 
-ruleset p: Port do
-  -- W beats only for the oldest write, and only once its line is admitted
-  rule "W data written"
-    ports[p].write_count > 0 & ports[p].writes[0].phase = WriteAdmitted
-    & (!ports[p].writes[0].copy | ports[p].read_count = 0)
+ruleset p: Port; i: WriteIndex do
+  -- Collect one line of W data, in AW order. A copy engine sends it only
+  -- once every read of its port has come back, even one sent after the AW.
+  rule "W line collected"
+    data_head(p, i) & buffered_lines(p) < LineBuffers
+    & (!ports[p].writes[i].copy | ports[p].read_count = 0)
   ==>
-  var s: Subch;
   begin
-    s := ports[p].writes[0].subch;
-    complete_writes[s] := complete_writes[s] + 1;
-    pop_write(p);
+    ports[p].writes[i].filled := ports[p].writes[i].filled + 1;
   end;
+endruleset;
 
+ruleset p: Port do
   -- Release in per-ID order, holding the ROB line until the master takes R
   rule "R line accepted by master"
     ports[p].read_count > 0 & ports[p].reads[0].phase = ReadReturned
@@ -353,25 +402,33 @@ ruleset s: Subch do
   ruleset p: Port; i: ReadIndex do
     rule "admit read"
       !coh_waiting(s) & read_head(p, s, i) & admissible(s, ClassRead)
-      & rob_admissible(s, p)
+      & rob_admissible(s, p) & bank_axi_count(s) < BankQueueMax
     ==>
     begin
       ports[p].reads[i].phase := ReadAdmitted;
     end;
   endruleset;
 
-  ruleset p: Port; i: WriteIndex do
+  -- Take the entry and the write-buffer line with the data, and post B
+  -- once the burst's last line is in
+  ruleset p: Port do
     rule "admit write"
-      !coh_waiting(s) & write_head(p, i) & ports[p].writes[i].subch = s
-      & admissible(s, ClassWrite)
+      !coh_waiting(s) & write_head(p, s) & admissible(s, ClassWrite)
+      & bank_axi_count(s) < BankQueueMax
     ==>
     begin
-      ports[p].writes[i].phase := WriteAdmitted;
+      complete_writes[s] := complete_writes[s] + 1;
+      ports[p].writes[0].admitted := ports[p].writes[0].admitted + 1;
+      if ports[p].writes[0].admitted = ports[p].writes[0].lines then
+        pop_write(p);
+      endif;
+      collect_plain(p);
     end;
   endruleset;
 endruleset;
 
--- Picks, each taking a back-end credit
+-- Picks, each taking a back-end credit. A write gives its credit back at
+-- once, because holding it longer would only delay other picks.
 ruleset s: Subch do
   rule "pick coherent"
     coh[s].phase = CohAdmitted & back_end[s].credits > 0
@@ -379,7 +436,7 @@ ruleset s: Subch do
   begin
     back_end_take(s);
     if coh[s].write then
-      back_end[s].writes_inflight := back_end[s].writes_inflight + 1;
+      back_end_give(s);
       coh[s].phase := CohIdle;
       undefine coh[s].write;
     else
@@ -406,20 +463,12 @@ ruleset s: Subch do
   begin
     back_end_take(s);
     complete_writes[s] := complete_writes[s] - 1;
-    back_end[s].writes_inflight := back_end[s].writes_inflight + 1;
+    back_end_give(s);
   end;
 endruleset;
 
--- Back end completes writes and returns reads in any order
+-- Back end returns reads in any order
 ruleset s: Subch do
-  rule "back end performs write"
-    back_end[s].writes_inflight > 0
-  ==>
-  begin
-    back_end[s].writes_inflight := back_end[s].writes_inflight - 1;
-    back_end_give(s);
-  end;
-
   rule "back end returns coherent read"
     back_end[s].coh_read_inflight
   ==>
@@ -464,6 +513,12 @@ invariant "back-end credits conserved"
 invariant "AXI ROB lines within the half"
   forall s: Subch do rob_axi_held(s) <= RobAxiLines endforall;
 
+invariant "bank within its AXI cap"
+  forall s: Subch do bank_axi_count(s) <= BankQueueMax endforall;
+
+invariant "line buffers within their number"
+  forall p: Port do buffered_lines(p) <= LineBuffers endforall;
+
 invariant "port within its ROB cap"
   forall s: Subch do forall p: Port do rob_lines_held(s, p) <= RobCap endforall endforall;
 
@@ -478,7 +533,7 @@ rule "finished"
   forall p: Port do ports[p].budget = 0 & ports[p].read_count = 0 & ports[p].write_count = 0 endforall
   & coh_budget = 0
   & forall s: Subch do
-      coh[s].phase = CohIdle & complete_writes[s] = 0 & back_end[s].writes_inflight = 0
+      coh[s].phase = CohIdle & complete_writes[s] = 0
     endforall
 ==>
 begin
@@ -494,12 +549,25 @@ cover "ROB half full of AXI lines"
 --min cover "port in the shared part of a half"
 --min   exists s: Subch do exists p: Port do rob_lines_held(s, p) > RobReserve endexists endexists;
 
+-- Reached in the min build only, where the pool holds more AXI entries than
+-- the bank cap
+--min cover "read refused by its bank cap alone"
+--min   exists s: Subch do exists p: Port do exists i: ReadIndex do
+--min     read_head(p, s, i) & admissible(s, ClassRead) & rob_admissible(s, p)
+--min     & bank_axi_count(s) = BankQueueMax
+--min   endexists endexists endexists;
+
 -- Reached in the default build only
 cover "coherent read holding its ROB line"
   exists s: Subch do rob_coh_held(s) = 1 & coh[s].phase = CohIssued endexists;
 
-cover "copy write waiting for its reads"
+cover "W data held back by full line buffers"
   exists p: Port do
-    ports[p].write_count > 0 & ports[p].writes[0].phase = WriteAdmitted
-    & ports[p].writes[0].copy & ports[p].read_count > 0
+    buffered_lines(p) = LineBuffers
+    & exists i: WriteIndex do data_head(p, i) endexists
   endexists;
+
+cover "copy write waiting for its reads"
+  exists p: Port do exists i: WriteIndex do
+    data_head(p, i) & ports[p].writes[i].copy & ports[p].read_count > 0
+  endexists endexists;
