@@ -21,7 +21,7 @@ module lmf_wbuf
 
     // Allocation and merges
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the entry, write and merged fields concern the write buffer.
+    // Only the entry, write, merged and source fields concern the write buffer.
     input alloc_t alloc,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -44,8 +44,10 @@ module lmf_wbuf
     output logic [PoolEntries-1:0] all_bytes
 );
 
-  localparam int unsigned CohWriter = NumSources - 1;
   localparam int unsigned ByteWidth = 8;
+
+  // The min build has no coherent writer
+  localparam logic [NumSources-1:0] Writers = {Cfg.coh_en, {NumAxiPorts{1'b1}}};
 
   function automatic line_data_t beat_bits(line_mask_t strb);
     line_data_t bits;
@@ -55,76 +57,34 @@ module lmf_wbuf
     return bits;
   endfunction
 
-  typedef logic [PortWidth-1:0] port_index_t;
+  logic       [ NumSources-1:0]                offered;
+  logic                                        beat_valid;
+  wbuf_wr_t                                    beat;
+  line_data_t                                  beat_bit_mask;
+  logic                                        clear_line;
+  logic       [PoolEntries-1:0][StrbWidth-1:0] byte_enable;
+  logic       [PoolEntries-1:0][StrbWidth-1:0] byte_enable_next;
+  logic       [PoolEntries-1:0]                data_complete_next;
+  logic       [PoolEntries-1:0]                clear_mask;
+  line_data_t                                  array_data;
+  logic                                        read_valid;
+  entry_t                                      read_entry;
+  logic                                        written_valid;
+  entry_t                                      written_entry;
+  line_data_t                                  written_data;
+  line_mask_t                                  written_strb;
+  logic                                        read_hit;
 
-  port_index_t                                  rr_next;
-  logic        [ NumSources-1:0]                grant;
-  logic                                         beat_valid;
-  wbuf_wr_t                                     beat;
-  line_data_t                                   beat_bit_mask;
-  logic                                         clear_line;
-  logic        [PoolEntries-1:0][StrbWidth-1:0] byte_enable;
-  logic        [PoolEntries-1:0][StrbWidth-1:0] byte_enable_next;
-  logic        [PoolEntries-1:0]                data_complete_next;
-  logic        [PoolEntries-1:0]                clear_mask;
-  line_data_t                                   array_data;
-  logic                                         read_valid;
-  entry_t                                       read_entry;
-  logic                                         written_valid;
-  entry_t                                       written_entry;
-  line_data_t                                   written_data;
-  line_mask_t                                   written_strb;
-  logic                                         read_hit;
+  // Take the one line offered. Only the source that alloc names drives a line, so the
+  // select is an AND-OR of the writers with no arbitration.
+  assign offered    = wr_valid & Writers;
+  assign wr_ready   = offered;
+  assign beat_valid = |offered;
 
-  function automatic int unsigned port_after(port_index_t base, int unsigned step);
-    int unsigned port;
-    port = int'(base) + step;
-    if (port >= NumAxiPorts) begin
-      port = port - NumAxiPorts;
-    end
-    return port;
-  endfunction
-
-  // Grant the coherent writer first, then the AXI ports in turn
-  always_comb begin
-    grant = '0;
-    if (Cfg.coh_en && wr_valid[CohWriter]) begin
-      grant[CohWriter] = 1'b1;
-    end else begin
-      for (int step = NumAxiPorts - 1; step >= 0; step--) begin
-        for (int port = 0; port < NumAxiPorts; port++) begin
-          if (port == port_after(rr_next, step) && wr_valid[port]) begin
-            grant = '0;
-            grant[port] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign wr_ready   = grant;
-  assign beat_valid = |grant;
-
-  // Advance the round robin past the granted port
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_next <= '0;
-    end else if (!grant[CohWriter]) begin
-      for (int port = 0; port < NumAxiPorts; port++) begin
-        if (grant[port]) begin
-          rr_next <= (port == NumAxiPorts - 1) ? '0 : port_index_t'(port + 1);
-        end
-      end
-    end
-  end
-
-  // Select the granted beat
   always_comb begin
     beat = '0;
     for (int writer = 0; writer < NumSources; writer++) begin
-      if (grant[writer]) begin
-        beat = wr[writer];
-      end
+      beat = beat | (wr[writer] & {$bits(wbuf_wr_t) {offered[writer]}});
     end
   end
 
@@ -272,14 +232,31 @@ module lmf_wbuf
   read_write_collision :
   cover property (@(posedge clk) disable iff (!rst_n) read_hit);
 
-  ready_only_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_ready & ~wr_valid) == '0);
+  one_writer_per_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_valid))
+  else $error("lmf_wbuf: writers %b offer lines at one edge", $sampled(wr_valid));
 
-  one_beat_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_ready));
+  ready_equals_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ready == wr_valid)
+  else $error("lmf_wbuf: line offered by writers %b not taken", $sampled(wr_valid & ~wr_ready));
 
-  write_port_kept_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) |wr_valid |-> |wr_ready);
+  write_named_by_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> alloc.valid && alloc.req.write && alloc.entry == beat.entry
+      && offered[alloc.req.source])
+  else
+    $error(
+        "lmf_wbuf: line %0d written in a cycle whose alloc does not name it", $sampled(beat.entry)
+    );
+
+  alloc_write_has_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc.valid && alloc.req.write |-> beat_valid)
+  else $error("lmf_wbuf: write admitted to line %0d without its data", $sampled(alloc.entry));
+
+  whole_line_written :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat.last)
+  else $error("lmf_wbuf: line %0d written without last", $sampled(beat.entry));
 
   beat_to_allocated_line :
   assert property (@(posedge clk) disable iff (!rst_n)
