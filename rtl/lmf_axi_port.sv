@@ -49,7 +49,7 @@ module lmf_axi_port
     output line_req_t [NumSubch-1:0] rd_req,
     input  logic      [NumSubch-1:0] rd_req_pop,
 
-    // Write line queue; valid names the head's subchannel
+    // Oldest complete write line; valid names its subchannel
     output logic      [NumSubch-1:0] wr_req_valid,
     output line_req_t                wr_req,
     input  logic      [NumSubch-1:0] wr_req_pop,
@@ -57,7 +57,7 @@ module lmf_axi_port
     // Admission results of both subchannels
     input alloc_t [NumSubch-1:0] alloc,
 
-    // W beats to the write buffers
+    // Admitted lines to the write buffers
     output logic     [NumSubch-1:0] wbuf_wr_valid,
     output wbuf_wr_t [NumSubch-1:0] wbuf_wr,
     input  logic     [NumSubch-1:0] wbuf_wr_ready,
@@ -73,8 +73,12 @@ module lmf_axi_port
     input  rob_line_out_t rline,
     output logic          rline_credit,
 
+    // Accepted writes of any port whose W data is incomplete
+    input logic wdata_pending_any,
+
     // Status
     output logic                   busy,
+    output logic                   wdata_pending,
     output logic                   error_valid,
     output error_e                 error_code,
     output logic   [AddrWidth-1:0] error_addr,
@@ -86,6 +90,7 @@ module lmf_axi_port
   localparam int unsigned KindDecode = 1;
   localparam int unsigned KindWlast = 2;
 
+  logic                                      read_quiesce;
   logic                                      read_busy;
   logic                                      write_busy;
   logic                                      read_error_valid;
@@ -106,6 +111,10 @@ module lmf_axi_port
   logic   [NumErrorKinds-1:0][AddrWidth-1:0] error_pending_addr;
   logic   [NumErrorKinds-1:0]                error_sent;
 
+  // Keep AR open under QUIESCE while any port waits for W data, as a copy
+  // engine may fetch that data through any port
+  assign read_quiesce = quiesce && !wdata_pending_any;
+
   // Read side
   lmf_axi_rd #(
       .Cfg           (Cfg),
@@ -119,7 +128,7 @@ module lmf_axi_port
       .clk           (clk),
       .rst_n         (rst_n),
       .open          (open),
-      .quiesce       (quiesce),
+      .quiesce       (read_quiesce),
       .map_regs      (map_regs),
       .rt_qos_level  (rt_qos_level),
       .ar            (ar),
@@ -177,6 +186,7 @@ module lmf_axi_port
       .wbuf_wr          (wbuf_wr),
       .wbuf_wr_ready    (wbuf_wr_ready),
       .busy             (write_busy),
+      .wdata_pending    (wdata_pending),
       .split_error_valid(split_error_valid),
       .split_error_code (split_error_code),
       .split_error_addr (split_error_addr),
@@ -268,6 +278,10 @@ module lmf_axi_port
 
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !rvalid && !bvalid)
   else $error("lmf_axi_port: response pending while not busy");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiesce && arvalid && arready |-> wdata_pending_any)
+  else $error("lmf_axi_port: AR taken under QUIESCE with no W data owed");
 `endif
 
 endmodule

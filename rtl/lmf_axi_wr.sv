@@ -34,7 +34,7 @@ module lmf_axi_wr
     output logic    bvalid,
     input  logic    bready,
 
-    // Write line queue
+    // Complete write lines toward admission
     output logic      [NumSubch-1:0] wr_req_valid,
     output line_req_t                wr_req,
     input  logic      [NumSubch-1:0] wr_req_pop,
@@ -42,13 +42,14 @@ module lmf_axi_wr
     // Admission results
     input alloc_t [NumSubch-1:0] alloc,
 
-    // W beats to the write buffers
+    // Admitted lines to the write buffers
     output logic     [NumSubch-1:0] wbuf_wr_valid,
     output wbuf_wr_t [NumSubch-1:0] wbuf_wr,
     input  logic     [NumSubch-1:0] wbuf_wr_ready,
 
     // Status
     output logic                   busy,
+    output logic                   wdata_pending,
     output logic                   split_error_valid,
     output error_e                 split_error_code,
     output logic   [AddrWidth-1:0] split_error_addr,
@@ -59,12 +60,9 @@ module lmf_axi_wr
   localparam int unsigned MaxBursts = int'(Cfg.burst_table_entries);
   localparam int unsigned OutstandingWidth = $clog2(MaxBursts + 1);
   localparam int unsigned BurstQueueDepth = 4;
-  localparam int unsigned QueueDepth = int'(Cfg.write_queue_depth);
-  localparam int unsigned LineListDepth = 2 * Cfg.write_queue_depth;
+  localparam int unsigned RunListDepth = 2 * Cfg.write_queue_depth;
   localparam int unsigned BeatBufferDepth = int'(Cfg.w_buffer_beats);
-  localparam int unsigned ResponseDepth = 8;
   localparam int unsigned LenWidth = 8;
-  localparam int unsigned ListCountWidth = $clog2(LineListDepth + 1);
   localparam int unsigned SizeWidth = 3;
 
   typedef struct packed {
@@ -72,28 +70,18 @@ module lmf_axi_wr
     axi_ax_t ax;
   } queued_burst_t;
 
+  // One entry per run in split order, dropped runs included
   typedef struct packed {
-    logic      subch;
-    line_req_t req;
-  } queued_line_t;
-
-  // One entry per run in split order; the burst's last run carries its B
-  typedef struct packed {
+    logic                       subch;
+    line_req_t                  req;
     logic                       drop;
     logic [BeatCountWidth-1:0]  beats;
     logic                       burst_last;
-    logic [AxiIdWidth-1:0]      id;
     logic [1:0]                 resp;
-    line_addr_t                 line;
     logic [LineOffsetWidth-1:0] offset;
     logic [SizeWidth-1:0]       size;
     logic [LineOffsetWidth-1:0] wrap_mask;
-  } line_info_t;
-
-  typedef struct packed {
-    logic   subch;
-    entry_t entry;
-  } admitted_t;
+  } run_t;
 
   typedef struct packed {
     line_data_t data;
@@ -126,15 +114,21 @@ module lmf_axi_wr
   logic                                 run_memory;
   logic                                 decode_seen;
 
-  queued_line_t                         queued;
-  queued_line_t                         queue_head;
-  logic                                 queue_full;
-  logic                                 queue_empty;
-
-  line_info_t                           info;
-  line_info_t                           info_head;
-  logic                                 list_full;
-  logic                                 list_empty;
+  run_t                                 run_in;
+  run_t                                 run_head;
+  logic                                 run_head_valid;
+  run_t                                 tail_head;
+  logic                                 tail_full;
+  logic                                 tail_empty;
+  logic                                 head_open;
+  logic                                 head_end;
+  logic                                 head_done;
+  logic                                 bypass_done;
+  run_t                                 collect_run;
+  logic                                 collect_run_valid;
+  logic          [  BeatCountWidth-1:0] beat_count;
+  logic                                 run_first;
+  logic                                 run_end;
 
   logic                                 len_full;
   logic                                 len_empty;
@@ -146,38 +140,10 @@ module lmf_axi_wr
 
   logic                                 beat_full;
   logic                                 beat_empty;
+  logic                                 beat_take;
   beat_t                                beat_in;
   beat_t                                beat_head;
-
-  logic          [        NumSubch-1:0] alloc_hit;
-  admitted_t                            alloc_line;
-  admitted_t                            admitted_head;
-  admitted_t                            target;
-  logic                                 admitted_empty;
-  logic                                 admitted_full;
-  logic          [  ListCountWidth-1:0] admitted_count;
-  logic                                 admitted_push;
-  logic                                 admitted_pop;
-  logic                                 target_valid;
-
-  logic          [  BeatCountWidth-1:0] steer_beat;
-  logic          [ LineOffsetWidth-1:0] steer_offset_q;
-  logic          [ LineOffsetWidth-1:0] steer_offset;
-  logic          [ LineOffsetWidth-1:0] steer_size_mask;
-  logic          [ LineOffsetWidth-1:0] steer_next_offset;
-  line_mask_t                           steer_lanes;
-  logic                                 wlast_reported;
-  logic                                 line_end;
-  logic                                 burst_end;
-  logic                                 offer;
-  logic                                 drop_go;
-  logic                                 write_valid;
-  logic                                 write_go;
-  logic                                 beat_go;
-
-  axi_b_t                               response;
-  logic                                 response_full;
-  logic                                 response_empty;
+  logic                                 line_busy;
 
   // Accept AW
   assign awready = open && !quiesce && outstanding < OutstandingWidth'(MaxBursts) && !burst_full
@@ -250,9 +216,7 @@ module lmf_axi_wr
   );
 
   assign run_memory = !run_error && !run_beyond;
-  // Stall on a full queue even when admission pops it this cycle, so that the
-  // admission decision stays off the split path.
-  assign advance = !burst_empty && !list_full && !(run_memory && queue_full);
+  assign advance = !burst_empty && !tail_full;
   assign burst_done = advance && run_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,81 +231,86 @@ module lmf_axi_wr
   assign split_error_code  = run_error ? ErrBurst : ErrDecode;
   assign split_error_addr  = run_error ? burst.addr : {run_line, run_offset};
 
-  // Queue the line request
+  // Describe the run
   always_comb begin
-    queued = '0;
-    queued.subch = run_subch;
-    queued.req.line = run_line;
-    queued.req.dram = run_dram;
-    queued.req.write = 1'b1;
-    queued.req.cls = ClassWr;
-    queued.req.source = source_t'(Port);
-    queued.req.id = burst.id;
-    queued.req.slot = '0;
-    queued.req.nonmod = !burst.cache[1];
-    queued.req.partial = run_partial;
-  end
-
-  lmf_fifo #(
-      .Depth (QueueDepth),
-      .data_t(queued_line_t)
-  ) u_write_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (advance && run_memory),
-      .push_data(queued),
-      .full     (queue_full),
-      .pop      (|wr_req_pop),
-      .pop_data (queue_head),
-      .empty    (queue_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Occupancy is not needed here
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_head
-    assign wr_req_valid[subch] = !queue_empty && queue_head.subch == subch;
-  end
-
-  assign wr_req = queue_head.req;
-
-  // List every run for W steering, dropped runs included
-  always_comb begin
-    info.drop = !run_memory;
-    info.beats = run_beats;
-    info.burst_last = run_last;
-    info.id = burst.id;
-    info.line = run_line;
-    info.offset = run_offset;
-    info.size = burst.size;
-    info.wrap_mask = run_wrap_mask;
+    run_in = '0;
+    run_in.subch = run_subch;
+    run_in.req.line = run_line;
+    run_in.req.dram = run_dram;
+    run_in.req.write = 1'b1;
+    run_in.req.cls = ClassWr;
+    run_in.req.source = source_t'(Port);
+    run_in.req.id = burst.id;
+    run_in.req.nonmod = !burst.cache[1];
+    run_in.req.partial = run_partial;
+    run_in.drop = !run_memory;
+    run_in.beats = run_beats;
+    run_in.burst_last = run_last;
+    run_in.offset = run_offset;
+    run_in.size = burst.size;
+    run_in.wrap_mask = run_wrap_mask;
     if (run_error) begin
-      info.resp = RespSlvErr;
+      run_in.resp = RespSlvErr;
     end else if (decode_seen || run_beyond) begin
-      info.resp = RespDecErr;
+      run_in.resp = RespDecErr;
     end else begin
-      info.resp = RespOkay;
+      run_in.resp = RespOkay;
     end
   end
 
+  // List the runs that still wait for beats, the oldest in a register
   lmf_fifo #(
-      .Depth (LineListDepth),
-      .data_t(line_info_t)
-  ) u_line_list (
+      .Depth (RunListDepth),
+      .data_t(run_t)
+  ) u_run_list (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (advance),
-      .push_data(info),
-      .full     (list_full),
-      .pop      (beat_go && line_end),
-      .pop_data (info_head),
-      .empty    (list_empty),
+      .push     (advance && !(head_open && tail_empty)),
+      .push_data(run_in),
+      .full     (tail_full),
+      .pop      (head_done && !tail_empty),
+      .pop_data (tail_head),
+      .empty    (tail_empty),
       /* verilator lint_off PINCONNECTEMPTY */
       // Occupancy is not needed here
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // Collect from the run being split while the list is empty, so that the
+  // only beat of a write that comes with its AW completes its line in the
+  // split cycle. The head register is loaded on every advance into an empty
+  // list, and only its valid bit waits for the late end-of-run decision.
+  assign collect_run_valid = run_head_valid || advance;
+  assign collect_run = run_head_valid ? run_head : run_in;
+  assign run_first = beat_count == '0;
+  assign head_end = beat_count == run_head.beats - 1'b1;
+  assign run_end = run_head_valid ? head_end : run_in.beats == BeatCountWidth'(1);
+  assign head_done = run_head_valid && beat_take && head_end;
+  assign bypass_done = !run_head_valid && beat_take && run_end;
+  assign head_open = !run_head_valid || head_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_head_valid <= 1'b0;
+      beat_count <= '0;
+    end else begin
+      if (head_open) begin
+        run_head_valid <= !tail_empty || (advance && !bypass_done);
+      end
+      if (beat_take) begin
+        beat_count <= run_end ? '0 : beat_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_open && !tail_empty) begin
+      run_head <= tail_head;
+    end else if (head_open && advance) begin
+      run_head <= run_in;
+    end
+  end
 
   // Accept W beats of accepted AWs in AW order
   lmf_fifo #(
@@ -375,9 +344,12 @@ module lmf_axi_wr
     end
   end
 
-  assign beat_in.data = w.data;
-  assign beat_in.strb = w.strb;
-  assign beat_in.last = w.last;
+  // Flag an accepted AW whose W beats have not all arrived
+  assign wdata_pending = !len_empty;
+
+  assign beat_in.data  = w.data;
+  assign beat_in.strb  = w.strb;
+  assign beat_in.last  = w.last;
 
   lmf_fifo #(
       .Depth (BeatBufferDepth),
@@ -388,7 +360,7 @@ module lmf_axi_wr
       .push     (w_fire),
       .push_data(beat_in),
       .full     (beat_full),
-      .pop      (beat_go),
+      .pop      (beat_take),
       .pop_data (beat_head),
       .empty    (beat_empty),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -397,138 +369,68 @@ module lmf_axi_wr
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // Keep admitted lines in order; the newest admission bypasses the list
-  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_alloc
-    assign alloc_hit[subch] = alloc[subch].valid && alloc[subch].req.write
-        && alloc[subch].req.source == source_t'(Port);
-  end
-
-  always_comb begin
-    alloc_line = '0;
-    for (int subch = 0; subch < NumSubch; subch++) begin
-      if (alloc_hit[subch]) begin
-        alloc_line.subch = subch[0];
-        alloc_line.entry = alloc[subch].merged ? alloc[subch].target : alloc[subch].entry;
-      end
-    end
-  end
-
-  assign target_valid = !admitted_empty || (|alloc_hit);
-  assign target = admitted_empty ? alloc_line : admitted_head;
-  assign admitted_push = (|alloc_hit) && !(admitted_empty && write_go && line_end);
-  assign admitted_pop = write_go && line_end && !admitted_empty;
-
-  lmf_fifo #(
-      .Depth (LineListDepth),
-      .data_t(admitted_t)
-  ) u_admitted (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (admitted_push),
-      .push_data(alloc_line),
-      .full     (admitted_full),
-      .pop      (admitted_pop),
-      .pop_data (admitted_head),
-      .empty    (admitted_empty),
-      .count    (admitted_count)
+  // Collect the beats into lines, offer them and answer B
+  lmf_axi_wr_line #(
+      .Port      (Port),
+      .axi_b_t   (axi_b_t),
+      .line_req_t(line_req_t),
+      .alloc_t   (alloc_t),
+      .wbuf_wr_t (wbuf_wr_t)
+  ) u_line (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .run_valid       (collect_run_valid),
+      .run_subch       (collect_run.subch),
+      .run_req         (collect_run.req),
+      .run_drop        (collect_run.drop),
+      .run_burst_last  (collect_run.burst_last),
+      .run_resp        (collect_run.resp),
+      .run_offset      (collect_run.offset),
+      .run_size        (collect_run.size),
+      .run_wrap_mask   (collect_run.wrap_mask),
+      .run_first       (run_first),
+      .run_end         (run_end),
+      .beat_valid      (!beat_empty),
+      .beat_data       (beat_head.data),
+      .beat_strb       (beat_head.strb),
+      .beat_last       (beat_head.last),
+      .beat_take       (beat_take),
+      .wr_req_valid    (wr_req_valid),
+      .wr_req          (wr_req),
+      .wr_req_pop      (wr_req_pop),
+      .alloc           (alloc),
+      .wbuf_wr_valid   (wbuf_wr_valid),
+      .wbuf_wr         (wbuf_wr),
+      .wbuf_wr_ready   (wbuf_wr_ready),
+      .b               (b),
+      .bvalid          (bvalid),
+      .bready          (bready),
+      .busy            (line_busy),
+      .wlast_error     (wlast_error),
+      .wlast_error_addr(wlast_error_addr)
   );
 
-  // Steer or drop the head beat
-  assign line_end = steer_beat == info_head.beats - 1'b1;
-  assign burst_end = line_end && info_head.burst_last;
-  assign offer = !list_empty && !beat_empty && !(burst_end && response_full);
-  assign drop_go = offer && info_head.drop;
-  assign write_valid = offer && !info_head.drop && target_valid;
-  assign write_go = write_valid && wbuf_wr_ready[target.subch];
-  assign beat_go = drop_go || write_go;
-
-  // Find the byte lanes of the head beat
-  assign steer_offset = (steer_beat == '0) ? info_head.offset : steer_offset_q;
-  assign steer_size_mask = LineOffsetWidth'((1 << info_head.size) - 1);
-  assign steer_next_offset = (steer_offset & ~steer_size_mask) + (steer_size_mask + 1'b1);
-
-  always_comb begin
-    for (int lane = 0; lane < StrbWidth; lane++) begin
-      steer_lanes[lane] = LineOffsetWidth'(lane) >= steer_offset &&
-          LineOffsetWidth'(lane) <= (steer_offset | steer_size_mask);
-    end
-  end
-
-  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_steer
-    assign wbuf_wr_valid[subch] = write_valid && target.subch == subch;
-
-    always_comb begin
-      wbuf_wr[subch] = '0;
-      wbuf_wr[subch].entry = target.entry;
-      wbuf_wr[subch].data = beat_head.data;
-      wbuf_wr[subch].strb = beat_head.strb & steer_lanes;
-      wbuf_wr[subch].last = line_end;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      steer_beat <= '0;
-      steer_offset_q <= '0;
-    end else if (beat_go) begin
-      steer_beat <= line_end ? '0 : steer_beat + 1'b1;
-      steer_offset_q <= (steer_offset & ~info_head.wrap_mask) |
-          (steer_next_offset & info_head.wrap_mask);
-    end
-  end
-
-  // Check WLAST as the beat leaves, once per burst
-  assign wlast_error = beat_go && !wlast_reported && (beat_head.last != burst_end);
-  assign wlast_error_addr = {info_head.line, info_head.offset};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wlast_reported <= 1'b0;
-    end else if (beat_go) begin
-      wlast_reported <= !burst_end && (wlast_reported || wlast_error);
-    end
-  end
-
-  // Post B in AW order
-  always_comb begin
-    response = '0;
-    response.id = info_head.id;
-    response.resp = info_head.resp;
-  end
-
-  lmf_fifo #(
-      .Depth (ResponseDepth),
-      .data_t(axi_b_t)
-  ) u_response_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (beat_go && burst_end),
-      .push_data(response),
-      .full     (response_full),
-      .pop      (b_fire),
-      .pop_data (b),
-      .empty    (response_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // Occupancy is not needed here
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign bvalid = !response_empty;
-
-  assign busy   = outstanding != '0 || !burst_empty || !queue_empty || !list_empty || !beat_empty;
+  assign busy = outstanding != '0 || !burst_empty || run_head_valid || !beat_empty || line_busy;
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [ListCountWidth-1:0] memory_lines;
+  logic [AxiIdWidth-1:0] aw_ids[MaxBursts];
+  int unsigned aw_index;
+  int unsigned b_index;
 
+  // Keep the ID of every outstanding AW to check the order of B
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      memory_lines <= '0;
-    end else if (advance && run_memory && !(write_go && line_end)) begin
-      memory_lines <= memory_lines + 1'b1;
-    end else if (!(advance && run_memory) && write_go && line_end) begin
-      memory_lines <= memory_lines - 1'b1;
+      aw_index <= 0;
+      b_index  <= 0;
+    end else begin
+      if (aw_fire) begin
+        aw_ids[aw_index] <= aw.id;
+        aw_index <= (aw_index + 1) % MaxBursts;
+      end
+      if (b_fire) begin
+        b_index <= (b_index + 1) % MaxBursts;
+      end
     end
   end
 
@@ -540,44 +442,30 @@ module lmf_axi_wr
   assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(w))
   else $error("lmf_axi_wr: W changed while stalled");
 
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(b))
-  else $error("lmf_axi_wr: B changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> outstanding != '0)
+  else $error("lmf_axi_wr: B without an outstanding write");
 
-  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_wbuf_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wbuf_wr_valid[subch] && !wbuf_wr_ready[subch]
-        |=> wbuf_wr_valid[subch] && $stable(
-        wbuf_wr[subch]
-    ))
-    else $error("lmf_axi_wr: write-buffer beat changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b.id == aw_ids[b_index])
+  else $error("lmf_axi_wr: B for ID %0h out of AW order", b.id);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wbuf_wr_valid[subch] |-> (!admitted_empty && admitted_head.subch == subch)
-        || (admitted_empty && alloc_hit[subch]))
-    else $error("lmf_axi_wr: beat offered before its line was admitted");
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc_hit))
-  else $error("lmf_axi_wr: two write admissions of one port in a cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) !tail_empty |-> run_head_valid)
+  else $error("lmf_axi_wr: runs listed behind an empty head");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      |wr_req_pop |-> !queue_empty && (wr_req_pop & ~wr_req_valid) == '0)
-  else $error("lmf_axi_wr: write queue popped from the wrong subchannel");
+      collect_run_valid |-> beat_count < collect_run.beats)
+  else $error("lmf_axi_wr: beat count past its run");
 
-  assert property (@(posedge clk) disable iff (!rst_n) admitted_push |-> !admitted_full)
-  else $error("lmf_axi_wr: admitted list overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n) admitted_count <= memory_lines)
-  else $error("lmf_axi_wr: more admitted lines than split lines awaiting data");
-
-  assert property (@(posedge clk) disable iff (!rst_n) !list_empty |-> steer_beat < info_head.beats)
-  else $error("lmf_axi_wr: beat count past its line");
+  assert property (@(posedge clk) disable iff (!rst_n) !run_head_valid |-> beat_count == '0)
+  else $error("lmf_axi_wr: run started without being listed");
 
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OutstandingWidth'(MaxBursts))
   else $error("lmf_axi_wr: more than %0d bursts outstanding", MaxBursts);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !open |-> !awready)
-  else $error("lmf_axi_wr: AW ready while closed");
+  assert property (@(posedge clk) disable iff (!rst_n) !open || quiesce |-> !awready)
+  else $error("lmf_axi_wr: AW ready while closed or quiesced");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> !wdata_pending && !bvalid)
+  else $error("lmf_axi_wr: idle while a write is outstanding");
 `endif
 
 endmodule

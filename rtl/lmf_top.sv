@@ -179,6 +179,7 @@ module lmf_top
   rob_line_out_t [NumAxiPorts-1:0]               rline;
   logic          [NumAxiPorts-1:0]               rline_credit;
   logic          [NumAxiPorts-1:0]               port_busy;
+  logic          [NumAxiPorts-1:0]               port_wdata_pending;
 
   for (genvar port = 0; port < NumAxiPorts; port++) begin : g_port
     lmf_axi_port #(
@@ -232,7 +233,9 @@ module lmf_top
         .rline_valid(rline_valid[port]),
         .rline(rline[port]),
         .rline_credit(rline_credit[port]),
+        .wdata_pending_any(|port_wdata_pending),
         .busy(port_busy[port]),
+        .wdata_pending(port_wdata_pending[port]),
         .error_valid(port_error_valid[port]),
         .error_code(port_error_code[port]),
         .error_addr(port_error_addr[port]),

@@ -8,6 +8,7 @@ rtl/lmf_ram_1r1w.sv
 rtl/lmf_addr_map.sv
 rtl/lmf_axi_split.sv
 rtl/lmf_axi_rd.sv
+rtl/lmf_axi_wr_line.sv
 rtl/lmf_axi_wr.sv
 rtl/lmf_axi_port.sv
 rtl/lmf_admit_class.sv
