@@ -39,9 +39,8 @@ module lmf_admit
     output lookup_t        lookup,
     input  lookup_result_t lookup_result,
 
-    // Per-bank AXI caps
-    input logic [NumBanks-1:0] bank_read_full,
-    input logic [NumBanks-1:0] bank_write_full,
+    // Per-bank AXI cap
+    input logic [NumBanks-1:0] bank_full,
 
     // Frees, from the registered pick
     // Only the entry of a pick is needed to free it.
@@ -184,9 +183,9 @@ module lmf_admit
     for (int port = 0; port < NumAxiPorts; port++) begin
       read_admissible[port] = rd_req_valid[port] && entry_available &&
           class_allowed[rd_req[port].cls] && rob_line_available && rob_port_room[port] &&
-          !bank_read_full[bank_of(rd_req[port].dram)];
+          !bank_full[bank_of(rd_req[port].dram)];
       write_admissible[port] = wr_req_valid[port] && entry_available &&
-          class_allowed[wr_req[port].cls] && !bank_write_full[bank_of(wr_req[port].dram)];
+          class_allowed[wr_req[port].cls] && !bank_full[bank_of(wr_req[port].dram)];
     end
   end
 
@@ -340,6 +339,13 @@ module lmf_admit
   assert property (@(posedge clk) disable iff (!rst_n)
     commit |-> (winner_req.write == ((wr_req_pop != '0) || (coh_req_pop && coh_req.write))))
   else $error("subchannel %0d head in the wrong queue for its direction", Subch);
+
+  a_bank_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit && winner_owner != SourceCoh |-> !bank_full[bank_of(
+      winner_req.dram
+  )])
+  else $error("subchannel %0d admitted an AXI request to a full bank", Subch);
 
   a_merge_target :
   assert property (@(posedge clk) disable iff (!rst_n) merged |-> !entry_free[lookup_result.target])

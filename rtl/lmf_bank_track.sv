@@ -33,8 +33,7 @@ module lmf_bank_track
     output logic [PoolEntries-1:0] entry_row_hit,
     output logic [PoolEntries-1:0] entry_bank_ready,
     output logic [PoolEntries-1:0] entry_last,
-    output logic [   NumBanks-1:0] bank_read_full,
-    output logic [   NumBanks-1:0] bank_write_full
+    output logic [   NumBanks-1:0] bank_full
 );
 
   localparam int unsigned CountWidth = 7;
@@ -42,7 +41,7 @@ module lmf_bank_track
 
   // Bank shadow
   logic  [   NumBanks-1:0]                 row_open;
-  row_t                                    open_row         [   NumBanks];
+  row_t                                    open_row       [   NumBanks];
   logic  [   NumBanks-1:0][ BusyWidth-1:0] ready_count;
   logic  [   NumBanks-1:0]                 bank_ready;
   logic  [   NumRanks-1:0]                 refresh_busy_q;
@@ -50,15 +49,13 @@ module lmf_bank_track
   // Entry state
   logic  [PoolEntries-1:0]                 entry_valid;
   logic  [PoolEntries-1:0]                 entry_axi;
-  logic  [PoolEntries-1:0]                 entry_write;
-  bank_t                                   entry_bank       [PoolEntries];
-  row_t                                    entry_row        [PoolEntries];
+  bank_t                                   entry_bank     [PoolEntries];
+  row_t                                    entry_row      [PoolEntries];
   logic  [PoolEntries-1:0]                 row_hit;
 
   // Bank counts
   logic  [   NumBanks-1:0][CountWidth-1:0] bank_count;
-  logic  [   NumBanks-1:0][CountWidth-1:0] bank_read_count;
-  logic  [   NumBanks-1:0][CountWidth-1:0] bank_write_count;
+  logic  [   NumBanks-1:0][CountWidth-1:0] bank_axi_count;
   logic  [   NumBanks-1:0]                 alloc_to_bank;
   logic  [   NumBanks-1:0]                 pick_from_bank;
   logic  [   NumBanks-1:0]                 bank_single;
@@ -68,24 +65,20 @@ module lmf_bank_track
   bank_t                                   pick_bank;
   logic                                    alloc_take;
   logic                                    alloc_axi;
-  logic                                    alloc_write;
   logic                                    alloc_hit_now;
   logic                                    alloc_hit_next;
   logic                                    pick_axi;
-  logic                                    pick_write;
   logic                                    pick_mark;
 
   assign event_bank = {be_evt.rank, be_evt.bank_group, be_evt.bank};
   assign alloc_bank = bank_of(alloc.req.dram);
   assign alloc_take = alloc.valid && !alloc.merged;
-  assign alloc_axi = alloc.req.source != SourceCoh;
-  assign alloc_write = alloc.req.write;
-  assign pick_bank = pick.bank;
-  assign pick_axi = entry_axi[pick.entry];
-  assign pick_write = entry_write[pick.entry];
+  assign alloc_axi  = alloc.req.source != SourceCoh;
+  assign pick_bank  = pick.bank;
+  assign pick_axi   = entry_axi[pick.entry];
 
   // Forwarded reads are served from the write buffer and leave the bank alone.
-  assign pick_mark = pick.valid && !pick.forwarded;
+  assign pick_mark  = pick.valid && !pick.forwarded;
 
   // Decode the bank of each change
   always_comb begin
@@ -158,7 +151,6 @@ module lmf_bank_track
     if (!rst_n) begin
       entry_valid <= '0;
       entry_axi   <= '0;
-      entry_write <= '0;
       row_hit     <= '0;
       for (int entry = 0; entry < PoolEntries; entry++) entry_bank[entry] <= '0;
     end else begin
@@ -166,7 +158,6 @@ module lmf_bank_track
         if (alloc_take && (alloc.entry == entry_t'(entry))) begin
           entry_valid[entry] <= 1'b1;
           entry_axi[entry]   <= alloc_axi;
-          entry_write[entry] <= alloc_write;
           entry_bank[entry]  <= alloc_bank;
           row_hit[entry]     <= alloc_hit_next;
         end else begin
@@ -186,19 +177,15 @@ module lmf_bank_track
   // Count entries per bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_count       <= '0;
-      bank_read_count  <= '0;
-      bank_write_count <= '0;
+      bank_count     <= '0;
+      bank_axi_count <= '0;
     end else begin
       for (int bank = 0; bank < NumBanks; bank++) begin
         bank_count[bank] <= bank_count[bank] + CountWidth'(alloc_to_bank[bank]) -
             CountWidth'(pick_from_bank[bank]);
-        bank_read_count[bank] <= bank_read_count[bank] +
-            CountWidth'(alloc_to_bank[bank] && alloc_axi && !alloc_write) -
-            CountWidth'(pick_from_bank[bank] && pick_axi && !pick_write);
-        bank_write_count[bank] <= bank_write_count[bank] +
-            CountWidth'(alloc_to_bank[bank] && alloc_axi && alloc_write) -
-            CountWidth'(pick_from_bank[bank] && pick_axi && pick_write);
+        bank_axi_count[bank] <= bank_axi_count[bank] +
+            CountWidth'(alloc_to_bank[bank] && alloc_axi) -
+            CountWidth'(pick_from_bank[bank] && pick_axi);
       end
     end
   end
@@ -207,19 +194,15 @@ module lmf_bank_track
   // The entry in alloc is counted here already, so that the admission in the cycle after it
   // sees every earlier admission and the cap is never exceeded. The cap still counts the entry
   // that pick names, one cycle longer than needed, to keep a subtraction off the admission path.
-  // Reads and writes are capped apart, so writes that wait for their data never keep out the
-  // reads that bring it. Each flag compares the registered count first and adds the change of
-  // this cycle last, to keep the adders off the admission and select paths.
+  // The flag compares the registered count first and adds the change of this cycle last, to
+  // keep the adder off the admission and select paths.
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       logic adding;
       logic taking;
-      bank_read_full[bank] = (bank_read_count[bank] >= CountWidth'(bank_queue_max)) ||
-          (alloc_to_bank[bank] && alloc_axi && !alloc_write &&
-           (bank_read_count[bank] + CountWidth'(1) >= CountWidth'(bank_queue_max)));
-      bank_write_full[bank] = (bank_write_count[bank] >= CountWidth'(bank_queue_max)) ||
-          (alloc_to_bank[bank] && alloc_axi && alloc_write &&
-           (bank_write_count[bank] + CountWidth'(1) >= CountWidth'(bank_queue_max)));
+      bank_full[bank] = (bank_axi_count[bank] >= CountWidth'(bank_queue_max)) ||
+          (alloc_to_bank[bank] && alloc_axi &&
+           (bank_axi_count[bank] + CountWidth'(1) >= CountWidth'(bank_queue_max)));
       adding = alloc_to_bank[bank];
       taking = pick_from_bank[bank];
       if (adding == taking) begin
@@ -271,8 +254,7 @@ module lmf_bank_track
 
   a_pick_bank_axi_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pick.valid && pick_axi) |->
-        ((pick_write ? bank_write_count[pick_bank] : bank_read_count[pick_bank]) != '0))
+    (pick.valid && pick_axi) |-> (bank_axi_count[pick_bank] != '0))
   else $error("pick of entry %0d names bank %0d with no AXI entries", pick.entry, pick_bank);
 
   a_pick_bank_matches :
@@ -285,21 +267,39 @@ module lmf_bank_track
     assert property (@(posedge clk) disable iff (!rst_n)
       alloc_to_bank[bank] && alloc_axi && $stable(
         bank_queue_max
-    ) |-> ((alloc_write ? bank_write_count[bank] : bank_read_count[bank]) <
-           CountWidth'(bank_queue_max)))
+    ) |-> (bank_axi_count[bank] < CountWidth'(bank_queue_max)))
     else
       $error(
-          "bank %0d takes AXI %s entry %0d over its cap of %0d",
+          "bank %0d takes AXI entry %0d over its cap of %0d",
           bank,
-          alloc_write ? "write" : "read",
-          (alloc_write ? bank_write_count[bank] : bank_read_count[bank]) + 1,
-          bank_queue_max
+          $sampled(
+              bank_axi_count[bank]
+          ) + 1,
+          $sampled(
+              bank_queue_max
+          )
+      );
+
+    // The cap is a protected field, written only while the pool is empty
+    a_axi_cap_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_axi_count[bank] <= CountWidth'(bank_queue_max))
+    else
+      $error(
+          "bank %0d holds %0d AXI entries over its cap of %0d",
+          bank,
+          $sampled(
+              bank_axi_count[bank]
+          ),
+          $sampled(
+              bank_queue_max
+          )
       );
 
     a_count_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
       (bank_count[bank] <= CountWidth'(PoolEntries)) &&
-      (bank_read_count[bank] + bank_write_count[bank] <= bank_count[bank]))
+      (bank_axi_count[bank] <= bank_count[bank]))
     else $error("bank %0d count out of range", bank);
   end
 

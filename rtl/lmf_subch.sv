@@ -68,8 +68,7 @@ module lmf_subch
 
   lookup_t                          lookup;
   lookup_result_t                   lookup_result;
-  logic           [   NumBanks-1:0] bank_read_full;
-  logic           [   NumBanks-1:0] bank_write_full;
+  logic           [   NumBanks-1:0] bank_full;
   logic                             pool_empty;
   logic                             sched_empty;
   logic           [PoolEntries-1:0] select_candidate;
@@ -77,6 +76,7 @@ module lmf_subch
   logic           [PoolEntries-1:0] blocked;
   logic           [PoolEntries-1:0] pinned;
   logic           [PoolEntries-1:0] merge_pending;
+  logic           [PoolEntries-1:0] marked;
   logic           [PoolEntries-1:0] starve_urgent;
   logic           [   EntryWidth:0] raw_blocked_reads;
   logic           [PoolEntries-1:0] data_complete;
@@ -116,8 +116,7 @@ module lmf_subch
       .coh_req_pop(coh_req_pop),
       .lookup(lookup),
       .lookup_result(lookup_result),
-      .bank_read_full(bank_read_full),
-      .bank_write_full(bank_write_full),
+      .bank_full(bank_full),
       .pick(pick),
       .rob_free_valid(rob_free_valid),
       .rob_free_line(rob_free_line),
@@ -147,6 +146,7 @@ module lmf_subch
       .blocked(blocked),
       .pinned(pinned),
       .merge_pending(merge_pending),
+      .marked(marked),
       .raw_blocked_reads(raw_blocked_reads)
   );
 
@@ -192,8 +192,7 @@ module lmf_subch
       .entry_row_hit(entry_row_hit),
       .entry_bank_ready(entry_bank_ready),
       .entry_last(entry_last),
-      .bank_read_full(bank_read_full),
-      .bank_write_full(bank_write_full)
+      .bank_full(bank_full)
   );
 
   // Scheduler
@@ -216,6 +215,7 @@ module lmf_subch
       .entry_row_hit(entry_row_hit),
       .entry_last(entry_last),
       .qos_urgent(qos_urgent),
+      .marked(marked),
       .raw_blocked_reads(raw_blocked_reads),
       .be_open(be_open),
       .be_cmd_credit(be_cmd_credit),
