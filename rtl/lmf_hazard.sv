@@ -32,6 +32,7 @@ module lmf_hazard
     output logic [ Entries-1:0] blocked,
     output logic [ Entries-1:0] pinned,
     output logic [ Entries-1:0] merge_pending,
+    output logic [ Entries-1:0] marked,
     output logic [EntryWidth:0] raw_blocked_reads
 );
 
@@ -47,7 +48,6 @@ module lmf_hazard
   line_addr_t [ Entries-1:0]               line;
   logic       [ Entries-1:0]               write;
   logic       [ Entries-1:0]               nonmod;
-  logic       [ Entries-1:0]               coherent;
   logic       [ Entries-1:0]               tail;
   logic       [ Entries-1:0]               has_pred;
   entry_t     [ Entries-1:0]               pred;
@@ -68,6 +68,7 @@ module lmf_hazard
   // Lookup
   logic       [ Entries-1:0]               picked_now;
   logic       [ Entries-1:0]               unpinned_now;
+  logic       [ Entries-1:0]               line_equal;
   logic       [ Entries-1:0]               line_match;
   logic       [ Entries-1:0]               order_match;
   logic       [KeyWidth-1:0]               lookup_key;
@@ -75,7 +76,7 @@ module lmf_hazard
   entry_t                                  order_pred_entry;
   logic                                    line_hit;
   logic                                    tail_write;
-  logic                                    tail_coherent;
+  logic                                    tail_marked;
   logic                                    tail_nonmod;
   logic                                    tail_complete;
   logic                                    tail_all_bytes;
@@ -100,11 +101,11 @@ module lmf_hazard
     end
   end
 
-  // Match the line tail and the order tail, ignoring the entry that pick names
+  // Match the line and the order tail, ignoring the entry that pick names
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
-      line_match[entry] = valid[entry] && tail[entry] && !picked_now[entry]
-          && (line[entry] == lookup.line);
+      line_equal[entry] = valid[entry] && !picked_now[entry] && (line[entry] == lookup.line);
+      line_match[entry] = line_equal[entry] && tail[entry];
       order_match[entry] = valid[entry] && order_tail[entry] && !picked_now[entry]
           && (order_key[entry] == lookup_key);
     end
@@ -127,7 +128,7 @@ module lmf_hazard
     line_hit = |line_match;
     tail_write = |(line_match & write);
     tail_nonmod = |(line_match & nonmod);
-    tail_coherent = |(line_match & coherent);
+    tail_marked = |(line_match & marked);
     tail_complete = |(line_match & data_complete);
     tail_all_bytes = |(line_match & all_bytes);
     tail_pinned = |(line_match & pinned);
@@ -140,16 +141,16 @@ module lmf_hazard
   // Non-modifiable requests take part in neither. AXI does not allow them to
   // be merged, and a forwarded read that waited on the order token of the
   // write it pins would never be picked. A select candidate can be picked in
-  // this cycle, after its line has been read, so it takes neither. An AXI
-  // write never merges into a coherent write, which would then wait for the
-  // AXI master's W data and could miss the coherent wait bound.
+  // this cycle, after its line has been read, so it takes neither. A marked
+  // write takes neither, because a stream of merges or pins timed at its ready
+  // points could hold a coherent request past its wait bound.
   always_comb begin
     do_merge = lookup.valid && lookup.write && !lookup.nonmod && line_hit && tail_write
         && !tail_nonmod && tail_complete && !tail_pinned && !tail_merge_wait && !tail_urgent
-        && !tail_candidate && !(Cfg.coh_en && tail_coherent && lookup.source != SourceCoh);
+        && !tail_candidate && !tail_marked;
     do_forward = Cfg.fwd_en && lookup.valid && !lookup.write && !lookup.nonmod && line_hit
         && tail_write && tail_complete && tail_all_bytes && !tail_merge_wait && !tail_urgent
-        && !tail_candidate;
+        && !tail_candidate && !tail_marked;
     do_allocate = lookup.valid && !do_merge;
   end
 
@@ -212,8 +213,8 @@ module lmf_hazard
     end
   end
 
-  // Hold a merge target until the merged line's last beat is written. A new
-  // merge wins over a last beat of the same edge, so that a merge is never lost.
+  // Hold a merge target until the merged line is written at the next edge. A
+  // new merge wins over a write of the same edge, so that a merge is never lost.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       merge_wait <= '0;
@@ -234,7 +235,6 @@ module lmf_hazard
       line[lookup.entry] <= lookup.line;
       write[lookup.entry] <= lookup.write;
       nonmod[lookup.entry] <= lookup.nonmod;
-      coherent[lookup.entry] <= lookup.source == SourceCoh;
       pred[lookup.entry] <= line_pred;
       pred_write[lookup.entry] <= tail_write;
       forward_source[lookup.entry] <= line_pred;
@@ -252,6 +252,47 @@ module lmf_hazard
 
   assign blocked = valid & (has_pred | order_has_pred);
   assign merge_pending = merge_wait;
+
+  // Mark the entries that a coherent request waits for
+  // A coherent lookup marks its line and its own entry. Each edge then marks
+  // the line and order predecessors of the marked entries, so the mark walks
+  // one link per cycle. The pick clears a mark, and a new entry starts clear.
+  if (Cfg.coh_en) begin : g_marks
+    logic                            coh_lookup;
+    logic [Entries-1:0][Entries-1:0] waited_on;
+    logic [Entries-1:0]              spread;
+
+    assign coh_lookup = lookup.valid && lookup.source == SourceCoh;
+
+    // Find the entries that a marked entry waits on
+    always_comb begin
+      for (int target = 0; target < Entries; target++) begin
+        for (int waiter = 0; waiter < Entries; waiter++) begin
+          waited_on[target][waiter] = marked[waiter] &&
+              ((has_pred[waiter] && pred[waiter] == entry_t'(target)) ||
+               (order_has_pred[waiter] && order_pred[waiter] == entry_t'(target)));
+        end
+        spread[target] = valid[target] && (|waited_on[target]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        marked <= '0;
+      end else begin
+        for (int entry = 0; entry < Entries; entry++) begin
+          if (picked_now[entry]) begin
+            marked[entry] <= 1'b0;
+          end else if ((coh_lookup && line_equal[entry]) || spread[entry]) begin
+            marked[entry] <= 1'b1;
+          end
+        end
+        if (do_allocate) marked[lookup.entry] <= coh_lookup;
+      end
+    end
+  end else begin : g_no_marks
+    assign marked = '0;
+  end
 
   // Count reads waiting on a pending write
   always_ff @(posedge clk or negedge rst_n) begin
@@ -302,10 +343,17 @@ module lmf_hazard
   assert property (@(posedge clk) disable iff (!rst_n)
       do_merge |-> pin_count[line_pred] == '0 && !merge_wait[line_pred] && !urgent[line_pred]);
 
-  axi_merge_not_coherent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      do_merge && lookup.source != SourceCoh |-> !coherent[line_pred])
-  else $error("AXI write merged into coherent write %0d", line_pred);
+  merge_not_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) do_merge |-> !marked[line_pred])
+  else $error("write merged into marked write %0d", $sampled(line_pred));
+
+  forward_not_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) do_forward |-> !marked[line_pred])
+  else $error("read forwarded from marked write %0d", $sampled(line_pred));
+
+  marks_on_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (marked & ~valid) == '0)
+  else $error("marks %h on invalid entries", $sampled(marked & ~valid));
 
   merge_never_forward :
   assert property (@(posedge clk) disable iff (!rst_n) !(do_merge && do_forward));
@@ -384,6 +432,61 @@ module lmf_hazard
     merge_on_writes :
     assert property (@(posedge clk) disable iff (!rst_n)
         merge_wait[entry] |-> valid[entry] && write[entry]);
+
+    // The merged line is written at the edge after the merge's lookup
+    merge_written_next :
+    assert property (@(posedge clk) disable iff (!rst_n) merge_wait[entry] |-> complete_now[entry])
+    else $error("merge target %0d not written in the cycle after the merge", entry);
+
+    merge_one_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) merge_wait[entry] |=> !merge_wait[entry])
+    else $error("merge target %0d masked for more than one cycle", entry);
+  end
+
+  if (Cfg.coh_en) begin : g_assert_marks
+    logic [Entries-1:0] coherent_entry;
+
+    always_ff @(posedge clk) begin
+      if (do_allocate) coherent_entry[lookup.entry] <= lookup.source == SourceCoh;
+    end
+
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+      coherent_marked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          valid[entry] && coherent_entry[entry] |-> marked[entry])
+      else $error("coherent entry %0d unmarked", entry);
+
+      new_entry_unmarked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          do_allocate && lookup.entry == entry_t'(entry) && lookup.source != SourceCoh
+          |=> !marked[entry]);
+
+      line_marked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_marks.coh_lookup && line_equal[entry] |=> marked[entry]);
+
+      pred_marked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          marked[entry] && has_pred[entry] && !picked_now[pred[entry]] |=> marked[$past(
+          pred[entry]
+      )])
+      else $error("line predecessor of marked entry %0d left unmarked", entry);
+
+      order_pred_marked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          marked[entry] && order_has_pred[entry] && !picked_now[order_pred[entry]]
+          |=> marked[$past(
+          order_pred[entry]
+      )])
+      else $error("order predecessor of marked entry %0d left unmarked", entry);
+
+      mark_held_to_pick :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          marked[entry] && !picked_now[entry] |=> marked[entry]);
+
+      mark_cleared_at_pick :
+      assert property (@(posedge clk) disable iff (!rst_n) picked_now[entry] |=> !marked[entry]);
+    end
   end
 `endif
 

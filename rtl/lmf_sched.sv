@@ -29,6 +29,7 @@ module lmf_sched
     input logic [PoolEntries-1:0] entry_row_hit,
     input logic [PoolEntries-1:0] entry_last,
     input logic [PoolEntries-1:0] qos_urgent,
+    input logic [PoolEntries-1:0] marked,
     input logic [EntryWidth:0]    raw_blocked_reads,
 
     // Credits
@@ -222,6 +223,7 @@ module lmf_sched
       .entry_write       (now_write),
       .entry_forwarded   (now_forwarded),
       .entry_class       (now_class),
+      .marked            (marked),
       .blocked           (blocked),
       .pinned            (pinned),
       .merge_pending     (merge_pending),
@@ -547,6 +549,38 @@ module lmf_sched
   alloc_free_entry :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_new |-> !entry_valid[alloc.entry])
   else $error("allocation of entry %0d, which is in use", alloc.entry);
+
+  // The hazard unit clears a mark one edge after the select, at the registered pick
+  logic [PoolEntries-1:0] pick_named;
+  assign pick_named = PoolEntries'(pick.valid) << pick.entry;
+
+  marks_on_held_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) (marked & ~now_valid & ~pick_named) == '0)
+  else
+    $error(
+        "marks %h on entries the scheduler does not hold",
+        $sampled(
+            marked & ~now_valid & ~pick_named
+        )
+    );
+
+  // Qualify saw the marks of two cycles before the select
+  logic [PoolEntries-1:0] marked_last;
+  logic [PoolEntries-1:0] marked_at_qualify;
+
+  always_ff @(posedge clk) begin
+    marked_last       <= marked;
+    marked_at_qualify <= marked_last;
+  end
+
+  marked_pick_tier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_now.valid && marked_at_qualify[pick_now.entry] |->
+        pick_now.tier == TierUrgent || pick_now.tier == TierCoh)
+  else
+    $error(
+        "marked entry %0d picked from tier %0d", $sampled(pick_now.entry), $sampled(pick_now.tier)
+    );
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module lmf_sched_qualify
     input logic   [PoolEntries-1:0] entry_write,
     input logic   [PoolEntries-1:0] entry_forwarded,
     input class_e [PoolEntries-1:0] entry_class,
+    input logic   [PoolEntries-1:0] marked,
 
     // Entry state from the other units
     input logic [PoolEntries-1:0] blocked,
@@ -44,6 +45,7 @@ module lmf_sched_qualify
   logic  [PoolEntries-1:0] pickable_read;
   logic  [PoolEntries-1:0] starving;
   logic  [PoolEntries-1:0] urgent;
+  logic  [PoolEntries-1:0] coherent;
   logic  [PoolEntries-1:0] ready_but_data;
   logic  [PoolEntries-1:0] ready;
   logic  [PoolEntries-1:0] mode_allowed;
@@ -66,6 +68,7 @@ module lmf_sched_qualify
       ready[entry] = ready_but_data[entry] && data_ready[entry];
       starving[entry] = starve_urgent[entry] && !entry_forwarded[entry];
       urgent[entry] = starving[entry] || wait_urgent[entry] || qos_urgent[entry];
+      coherent[entry] = entry_class[entry] == ClassCoh || marked[entry];
       row_hit[entry] = entry_forwarded[entry] || entry_row_hit[entry];
     end
   end
@@ -76,7 +79,7 @@ module lmf_sched_qualify
   // Apply the mode
   always_comb begin
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
-      if (entry_forwarded[entry] || urgent[entry] || entry_class[entry] == ClassCoh) begin
+      if (entry_forwarded[entry] || urgent[entry] || coherent[entry]) begin
         mode_allowed[entry] = 1'b1;
       end else if (entry_write[entry]) begin
         mode_allowed[entry] = mode == ModeWrite || !read_pending;
@@ -105,7 +108,7 @@ module lmf_sched_qualify
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
       if (urgent[entry]) begin
         tier[entry] = TierUrgent;
-      end else if (entry_class[entry] == ClassCoh) begin
+      end else if (coherent[entry]) begin
         tier[entry] = TierCoh;
       end else if (row_hit[entry]) begin
         tier[entry] = TierHit;
