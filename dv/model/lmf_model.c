@@ -383,6 +383,9 @@ int lmf_model_occupancy(int subch, int cls) {
 void lmf_model_reset(int64_t cycle) {
   lmf_advance(cycle);
   lmf_state.count.resets++;
+  lmf_state.ctrl_quiesce = 0;
+  lmf_state.ctrl_quiesce_before = 0;
+  lmf_state.ctrl_quiesce_cycle = (uint64_t)cycle;
 
   // Keep what reached the back end and drop the rest
   for (uint64_t i = 0; lmf_state.lines && i < lmf_state.line_buckets; i++) {
@@ -493,6 +496,21 @@ void lmf_model_set_rt_level(int port, int level) {
   if (port >= 0 && port < LMF_PORTS) lmf_state.rt_level[port] = level;
 }
 
+// The CTRL write takes effect at the edge that ends the cycle, so the ports
+// refuse from the next cycle on
+void lmf_model_quiesce(int quiesce, int64_t cycle) {
+  lmf_advance(cycle);
+  if ((uint64_t)cycle > lmf_state.ctrl_quiesce_cycle)
+    lmf_state.ctrl_quiesce_before = lmf_state.ctrl_quiesce;
+  lmf_state.ctrl_quiesce = !!quiesce;
+  lmf_state.ctrl_quiesce_cycle = (uint64_t)cycle;
+}
+
+static int quiesce_at(uint64_t cycle) {
+  return cycle > lmf_state.ctrl_quiesce_cycle ? lmf_state.ctrl_quiesce
+                                              : lmf_state.ctrl_quiesce_before;
+}
+
 // ---------------------------------------------------------------------------
 // AXI address channels
 
@@ -564,6 +582,19 @@ static struct burst *burst_create(int port, int write, int id, int64_t addr, int
   return burst;
 }
 
+// Count the W beats that every port owed at the start of the cycle. A port takes at most one
+// beat per cycle, and a burst stays queued until its B, which comes after its last beat.
+static int w_owed_at_start(uint64_t cycle) {
+  int owed = 0;
+  for (int p = 0; p < LMF_PORTS; p++) {
+    owed += lmf_model_w_owed(p);
+    for (const struct burst *burst = lmf_state.port[p].write_head; burst;
+         burst = burst->queue_next)
+      if (burst->beats_done > 0 && burst->last_w_cycle == cycle) owed++;
+  }
+  return owed;
+}
+
 int lmf_model_ar(int port, int id, int64_t addr, int len, int size, int burst_type, int lock,
                  int cache, int qos, int64_t cycle) {
   int errors = lmf_advance(cycle);
@@ -573,6 +604,17 @@ int lmf_model_ar(int port, int id, int64_t addr, int len, int size, int burst_ty
   struct burst *burst;
   id &= 0xff;
   lmf_state.count.ar++;
+
+  // Check an AR taken under QUIESCE against the W data that any port still owed
+  if (quiesce_at((uint64_t)cycle)) {
+    if (w_owed_at_start((uint64_t)cycle) == 0)
+      errors += lmf_fail(cycle, lmf_where_port(port),
+                         "AR ID 0x%x addr 0x%llx taken under QUIESCE while no port held an "
+                         "accepted write lacking W data (Interface specification, AXI ports)",
+                         id, (unsigned long long)addr);
+    else
+      lmf_state.count.ar_quiesce++;
+  }
   burst = burst_create(port, 0, id, addr, len, size, burst_type, lock, cache, qos, cycle);
   if (state->read_tail[id])
     state->read_tail[id]->queue_next = burst;
@@ -594,6 +636,11 @@ int lmf_model_aw(int port, int id, int64_t addr, int len, int size, int burst_ty
   struct burst *burst;
   id &= 0xff;
   lmf_state.count.aw++;
+  if (quiesce_at((uint64_t)cycle))
+    errors += lmf_fail(cycle, lmf_where_port(port),
+                       "AW ID 0x%x addr 0x%llx taken under QUIESCE (Interface specification, AXI "
+                       "ports)",
+                       id, (unsigned long long)addr);
   burst = burst_create(port, 1, id, addr, len, size, burst_type, lock, cache, qos, cycle);
   if (state->write_tail)
     state->write_tail->queue_next = burst;
@@ -620,6 +667,7 @@ static int w_beat(struct port_state *state, int port, const uint8_t *bytes, uint
 
   // Apply the active strobes to the beat's line request
   beat = burst->beats_done++;
+  burst->last_w_cycle = cycle;
   if (last != (beat == burst->beats - 1)) burst->wlast_errors++;
   if (!burst->error) {
     struct req *req = &burst->reqs[burst->beat_run[beat]];
@@ -654,6 +702,18 @@ int lmf_model_w(int port, const uint32_t *data, const uint32_t *strb, int last, 
          w_beat(&lmf_state.port[port], port, bytes, lmf_unpack_mask(strb), last, (uint64_t)cycle);
 }
 
+// Count the W beats that the port's accepted writes still lack
+int lmf_model_w_owed(int port) {
+  int owed = 0;
+  if (port < 0 || port >= LMF_PORTS) return 0;
+  for (const struct burst *burst = lmf_state.port[port].write_head; burst;
+       burst = burst->queue_next)
+    owed += burst->beats - burst->beats_done;
+  return owed;
+}
+
+int lmf_model_ar_quiesce_count(void) { return (int)lmf_state.count.ar_quiesce; }
+
 int lmf_model_b(int port, int id, int resp, int64_t cycle) {
   int errors = lmf_advance(cycle);
   if (port < 0 || port >= LMF_PORTS)
@@ -675,19 +735,29 @@ int lmf_model_b(int port, int id, int resp, int64_t cycle) {
         lmf_fail(cycle, lmf_where_port(port), "B ID 0x%x before its W data: %d of %d beats taken",
                  id, burst->beats_done, burst->beats);
 
-  // Work out the response, SLVERR ahead of DECERR
+  // Work out the response, SLVERR ahead of DECERR. B follows the edge that writes the last
+  // line into the write buffer, or the last beat of a burst that takes no line.
+  if (burst->beats_done >= burst->beats && burst->last_w_cycle >= (uint64_t)cycle)
+    errors += lmf_fail(cycle, lmf_where_port(port),
+                       "B ID 0x%x in the cycle of its last W beat (Interface specification, Write "
+                       "responses)",
+                       id);
   if (burst->error) {
     expected = LMF_RESP_SLVERR;
   } else {
     for (int r = 0; r < burst->runs; r++) {
       struct req *req = &burst->reqs[r];
-      if (!req->buffered_cycle) req->buffered_cycle = (uint64_t)cycle;
       if (req->dram.beyond) {
         expected = LMF_RESP_DECERR;
       } else if (!req->admitted) {
         errors +=
             lmf_fail(cycle, lmf_where_port(port), "B ID 0x%x before its line 0x%llx was admitted",
                      id, (unsigned long long)req->line_addr);
+      } else if (req->buffered_cycle >= (uint64_t)cycle) {
+        errors += lmf_fail(cycle, lmf_where_port(port),
+                           "B ID 0x%x before its line 0x%llx was written into the write buffer "
+                           "(Interface specification, Write responses)",
+                           id, (unsigned long long)req->line_addr);
       }
     }
   }
@@ -832,13 +902,6 @@ static struct req *take_request(struct fifo *fifo, uint64_t line, int id, int *o
   return NULL;
 }
 
-static int group_complete_before(const struct req *target, const struct req *stop, uint64_t cycle) {
-  if (!lmf_write_complete(target) || target->complete_cycle > cycle) return 0;
-  for (const struct req *merge = target->merges; merge && merge != stop; merge = merge->merge_next)
-    if (!lmf_write_complete(merge) || merge->complete_cycle > cycle) return 0;
-  return 1;
-}
-
 uint64_t lmf_group_mask(const struct req *target) {
   uint64_t mask = target->mask;
   for (const struct req *merge = target->merges; merge; merge = merge->merge_next)
@@ -899,16 +962,15 @@ static int admit_check(int subch_index, struct admit_check *check) {
                        shared - used);
   }
 
-  // Apply the bank cap on AXI reads or AXI writes
+  // Apply the bank cap on AXI reads and writes together
   if (req->source < LMF_PORTS && !req->merged && !req->forwarded &&
-      subch->bank_axi[req->bank][req->write] - 1 >= lmf_state.bank_queue_max)
+      subch->bank_axi[req->bank] - 1 >= lmf_state.bank_queue_max)
     errors += lmf_fail(check->cycle, where,
-                       "port %d %s line 0x%llx admitted to bank %d already holding %d AXI %ss "
-                       "(cap %d)",
+                       "port %d %s line 0x%llx admitted to bank %d already holding %d AXI entries "
+                       "(cap %d, Interface specification, Admission)",
                        req->source, req->write ? "write" : "read",
                        (unsigned long long)req->line_addr, req->bank,
-                       subch->bank_axi[req->bank][req->write] - 1,
-                       req->write ? "write" : "read", lmf_state.bank_queue_max);
+                       subch->bank_axi[req->bank] - 1, lmf_state.bank_queue_max);
 
   // Apply the ROB line rule to the lines every port surely still held
   // Interface specification, Admission, ROB lines and bank cap
@@ -941,18 +1003,18 @@ static int admit_check(int subch_index, struct admit_check *check) {
       errors += lmf_fail(check->cycle, where, "%s entry %d, which was picked in cycle %llu",
                          req->merged ? "merged into" : "forwarded from", target->entry,
                          (unsigned long long)target->pick_cycle);
-    if (req->merged && !group_complete_before(target, req, check->cycle))
+    if (!lmf_line_written_by(target, check->cycle - 1))
       errors += lmf_fail(check->cycle, where,
-                         "merged into entry %d (line 0x%llx) before its data was complete",
-                         target->entry, (unsigned long long)target->line_addr);
-    if (req->forwarded &&
-        (!group_complete_before(target, req, check->cycle) || lmf_group_mask(target) != ~0ull))
-      errors +=
-          lmf_fail(check->cycle, where,
-                   "read forwarded from entry %d (line 0x%llx) that is not a complete full write "
-                   "(mask 0x%016llx)",
-                   target->entry, (unsigned long long)target->line_addr,
-                   (unsigned long long)lmf_group_mask(target));
+                         "%s entry %d (line 0x%llx), admitted in the cycle before the lookup and "
+                         "not yet in the write buffer (Ordering, Merging)",
+                         req->merged ? "merged into" : "forwarded from", target->entry,
+                         (unsigned long long)target->line_addr);
+    if (req->forwarded && lmf_group_mask(target) != ~0ull)
+      errors += lmf_fail(check->cycle, where,
+                         "read forwarded from entry %d (line 0x%llx) that is not a full write "
+                         "(mask 0x%016llx)",
+                         target->entry, (unsigned long long)target->line_addr,
+                         (unsigned long long)lmf_group_mask(target));
   }
   return errors;
 }
@@ -963,26 +1025,92 @@ static struct req *newest_pending(struct req *req) {
   return NULL;
 }
 
-// Tell whether the target surely waits for merged data in the lookup before this admission:
-// an earlier merged AXI write whose W beats were still not all taken
-static int surely_merge_pending(const struct req *target, const struct req *skip, uint64_t cycle) {
-  for (const struct req *merge = target->merges; merge; merge = merge->merge_next) {
-    if (merge == skip || merge->source == LMF_SOURCE_COH || merge->admit_cycle + 2 > cycle)
-      continue;
-    if (!lmf_write_complete(merge) || merge->complete_cycle + 1 >= cycle) return 1;
-  }
-  return 0;
+// Find an earlier merge into the target whose line the lookup cycle still writes, so the
+// target was merge-pending
+static const struct req *merge_pending_at(const struct req *target, const struct req *skip,
+                                          uint64_t lookup) {
+  for (const struct req *merge = target->merges; merge; merge = merge->merge_next)
+    if (merge != skip && !lmf_line_written_by(merge, lookup)) return merge;
+  return NULL;
 }
 
-// Tell whether the target and its merges were surely in the write buffer by the cycle
-static int group_buffered_by(const struct req *target, uint64_t cycle) {
-  uint64_t from = lmf_write_eligible_from(target);
-  if (!from || from > cycle) return 0;
-  for (const struct req *merge = target->merges; merge; merge = merge->merge_next) {
-    from = lmf_write_eligible_from(merge);
-    if (!from || from > cycle) return 0;
+// Tell whether the target and its merges were in the write buffer as the lookup saw it
+static int group_buffered_by(const struct req *target, const struct req *skip, uint64_t lookup) {
+  return lmf_line_written_by(target, lookup) && !merge_pending_at(target, skip, lookup);
+}
+
+// Tell whether a lookup in the cycle surely saw the write marked. A coherent request is marked
+// at its own lookup edge, and an entry of its closure by the edge of its step.
+static int surely_marked_at(const struct req *req, uint64_t lookup) {
+  if (req->source == LMF_SOURCE_COH) return req->admit_cycle <= lookup;
+  return req->marked && req->mark_sure < lookup;
+}
+
+// Mark every entry that the coherent request waits for. The entries of its line are marked at
+// the lookup edge and the mark spreads one step per cycle along line and non-modifiable order
+// predecessors, so an entry n steps away is marked n cycles later at the latest.
+static void mark_closure(struct subch_state *subch, const struct req *coherent, uint64_t lookup) {
+  struct req *queue[LMF_ENTRIES];
+  int depth[LMF_ENTRIES];
+  int head = 0;
+  int tail = 0;
+
+  for (int e = 0; e < LMF_ENTRIES; e++) {
+    struct req *other = subch->entry[e];
+    if (other && other != coherent && other->key == coherent->key) {
+      queue[tail] = other;
+      depth[tail++] = 0;
+    }
   }
-  return 1;
+
+  while (head < tail) {
+    struct req *member = queue[head];
+    int step = depth[head++];
+    struct req *waits_on[2] = {NULL, NULL};
+
+    // Line predecessor, unless the entry is a forwarded read outside the chain
+    if (!member->forwarded) {
+      for (struct req *older = member->line_prev; older; older = older->line_prev) {
+        if (!lmf_backend_bound(older)) continue;
+        if (!older->picked) waits_on[0] = older;
+        break;
+      }
+    }
+
+    // Non-modifiable order predecessor of the same port, ID and kind
+    if (member->nonmod && member->source < LMF_PORTS) {
+      for (int e = 0; e < LMF_ENTRIES; e++) {
+        struct req *other = subch->entry[e];
+        if (other && other->nonmod && other->source == member->source &&
+            other->id == member->id && other->write == member->write &&
+            other->seq < member->seq && (!waits_on[1] || other->seq > waits_on[1]->seq))
+          waits_on[1] = other;
+      }
+    }
+    for (int k = 0; k < 2; k++) {
+      struct req *next = waits_on[k];
+      int seen = 0;
+      for (int i = 0; i < tail && !seen; i++) seen = queue[i] == next;
+      if (!next || seen || tail >= LMF_ENTRIES) continue;
+      queue[tail] = next;
+      depth[tail++] = step + 1;
+    }
+  }
+
+  for (int i = 0; i < tail; i++) {
+    struct req *member = queue[i];
+    uint64_t sure = lookup + (uint64_t)depth[i];
+    if (!member->marked) {
+      member->marked = 1;
+      member->mark_first = lookup;
+      member->mark_sure = sure;
+      lmf_state.count.marks++;
+    } else if (sure < member->mark_sure) {
+      member->mark_sure = sure;
+    }
+    lmf_trace(lookup + 1, member->line_addr, "mark subch %d entry %d seq %llu, step %d",
+              member->subch, member->entry, (unsigned long long)member->seq, depth[i]);
+  }
 }
 
 // Check the merge and forward conditions of Ordering, Merging and Forwarding. A merge or
@@ -1009,21 +1137,27 @@ static int check_merge_forward(int subch_index, struct req *req, struct req *tai
                          "write merged into entry %d of line 0x%llx while a forwarded read pinned "
                          "it (Ordering, Merging)",
                          target->entry, (unsigned long long)req->line_addr);
-    if (req->source < LMF_PORTS && target->source == LMF_SOURCE_COH)
-      errors += lmf_fail(cycle, where,
-                         "AXI write merged into coherent write entry %d of line 0x%llx "
-                         "(Ordering, Merging)",
-                         target->entry, (unsigned long long)req->line_addr);
     if (lmf_surely_starved(target, lookup - LMF_URGENT_SLACK))
       errors += lmf_fail(cycle, where,
                          "write merged into starvation-urgent entry %d of line 0x%llx "
                          "(Ordering, Merging)",
                          target->entry, (unsigned long long)req->line_addr);
-    if (surely_merge_pending(target, req, cycle))
+    if (surely_marked_at(target, lookup))
       errors += lmf_fail(cycle, where,
-                         "write merged into entry %d of line 0x%llx while an earlier merge still "
-                         "lacks W data (Ordering, Merging)",
-                         target->entry, (unsigned long long)req->line_addr);
+                         "write merged into entry %d of line 0x%llx, a %s (Ordering, Merging)",
+                         target->entry, (unsigned long long)req->line_addr,
+                         target->source == LMF_SOURCE_COH ? "coherent write"
+                                                          : "write that a coherent request marked");
+  }
+  if (req->target && (req->merged || req->forwarded)) {
+    const struct req *pending = merge_pending_at(req->target, req, lookup);
+    if (pending)
+      errors += lmf_fail(cycle, where,
+                         "%s entry %d of line 0x%llx while the merge admitted in cycle %llu was "
+                         "still being written (Ordering, Merging)",
+                         req->merged ? "write merged into" : "read forwarded from",
+                         req->target->entry, (unsigned long long)req->line_addr,
+                         (unsigned long long)pending->admit_cycle);
   }
   if (req->forwarded && req->target) {
     struct req *target = req->target;
@@ -1037,14 +1171,22 @@ static int check_merge_forward(int subch_index, struct req *req, struct req *tai
                          "read of line 0x%llx forwarded from starvation-urgent entry %d "
                          "(Ordering, Forwarding)",
                          (unsigned long long)req->line_addr, target->entry);
+    if (surely_marked_at(target, lookup))
+      errors += lmf_fail(cycle, where,
+                         "read of line 0x%llx forwarded from entry %d, a %s (Ordering, "
+                         "Forwarding)",
+                         (unsigned long long)req->line_addr, target->entry,
+                         target->source == LMF_SOURCE_COH ? "coherent write"
+                                                          : "write that a coherent request marked");
   }
 
-  // Merges and forwards the lookup had to make
-  if (!tail || !tail->write || tail->picked || tail->source == LMF_SOURCE_COH || tail->nonmod)
-    return errors;
-  if (req->source == LMF_SOURCE_COH || req->nonmod || req->merged || req->forwarded)
-    return errors;
-  if (!group_buffered_by(tail, lookup) || tail->bypasses >= lmf_state.starve_threshold)
+  // Merges and forwards the lookup had to make, never into a marked tail. A coherent read is
+  // left out because its own lookup marks the tail.
+  if (!tail || !tail->write || tail->picked || tail->nonmod) return errors;
+  if (tail->source == LMF_SOURCE_COH || tail->marked) return errors;
+  if (req->nonmod || req->merged || req->forwarded) return errors;
+  if (!req->write && req->source == LMF_SOURCE_COH) return errors;
+  if (!group_buffered_by(tail, NULL, lookup) || tail->bypasses >= lmf_state.starve_threshold)
     return errors;
   if (!lmf_surely_not_candidate(&lmf_state.subch[subch_index], tail, lookup)) return errors;
   if (req->write) {
@@ -1120,6 +1262,23 @@ int lmf_model_admit(int subch_index, int entry, int cls, int source, int64_t lin
   if (!write && (rob_tag >> 6) != subch_index)
     errors += lmf_fail(cycle, where, "read ROB tag %d is in the other subchannel's half", rob_tag);
 
+  // Check that an AXI write line comes with all of its data
+  if (req->write && req->source < LMF_PORTS) {
+    if (!lmf_write_complete(req))
+      errors += lmf_fail(cycle, where,
+                         "port %d write line 0x%llx admitted with %d of its %d W beats "
+                         "(Interface specification, Ordering)",
+                         source, (unsigned long long)line_addr, req->beats_seen,
+                         req->beats_expected);
+    else if (req->complete_cycle + LMF_ADMIT_AFTER_W > (uint64_t)cycle)
+      errors += lmf_fail(cycle, where,
+                         "port %d write line 0x%llx admitted %llu cycles after its last W beat, "
+                         "%d at the earliest (Microarchitecture, Cycle numbering)",
+                         source, (unsigned long long)line_addr,
+                         (unsigned long long)((uint64_t)cycle - req->complete_cycle),
+                         LMF_ADMIT_AFTER_W);
+  }
+
   // Record the admission
   req->admitted = 1;
   req->admit_cycle = (uint64_t)cycle;
@@ -1128,6 +1287,7 @@ int lmf_model_admit(int subch_index, int entry, int cls, int source, int64_t lin
   req->forwarded = forwarded && !write;
   req->entry = req->merged ? -1 : entry;
   req->rob_tag = rob_tag;
+  if (req->write) req->buffered_cycle = (uint64_t)cycle;
   if (req->merged || req->forwarded) {
     struct req *holder = subch->entry[target];
     if (!holder || !holder->write) {
@@ -1152,7 +1312,7 @@ int lmf_model_admit(int subch_index, int entry, int cls, int source, int64_t lin
                          (unsigned long long)subch->entry[entry]->line_addr);
     subch->entry[entry] = req;
     subch->occupancy[req->cls]++;
-    if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank][req->write]++;
+    if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank]++;
   }
   if (req->forwarded) lmf_state.count.forwards++;
   if (!req->write) {
@@ -1169,6 +1329,7 @@ int lmf_model_admit(int subch_index, int entry, int cls, int source, int64_t lin
   }
   line_append(req);
   errors += check_merge_forward(subch_index, req, newest_pending(req), (uint64_t)cycle);
+  if (req->source == LMF_SOURCE_COH) mark_closure(subch, req, (uint64_t)cycle - 1);
   lmf_trace(cycle, line_addr,
             "admit subch %d seq %llu entry %d source %d ID 0x%x %s%s%s target %d tag %d",
             subch_index, (unsigned long long)req->seq, entry, source, id, write ? "write" : "read",
@@ -1413,5 +1574,10 @@ int lmf_model_final(int64_t cycle) {
            (unsigned long long)count->urgent_judged, (unsigned long long)count->grants_judged,
            (unsigned long long)count->acks_judged, (unsigned long long)count->merges_due,
            (unsigned long long)count->forwards_due);
+  if (!lmf_state.quiet)
+    printf("lmf_model: %llu entries marked by coherent requests, %llu AXI entries picked from the "
+           "coherent tier, %llu AR taken under QUIESCE\n",
+           (unsigned long long)count->marks, (unsigned long long)count->marked_picks,
+           (unsigned long long)count->ar_quiesce);
   return lmf_state.errors;
 }

@@ -91,6 +91,7 @@ void lmf_model_set_qos(int prescale, int latency_coh, int latency_rt, int latenc
                        int latency_wr);
 void lmf_model_set_rob_lines(int port, int reserve, int cap);
 void lmf_model_set_rt_level(int port, int level);
+void lmf_model_quiesce(int quiesce, int64_t cycle);
 
 // AXI handshakes
 int lmf_model_ar(int port, int id, int64_t addr, int len, int size, int burst, int lock, int cache,
@@ -100,6 +101,8 @@ int lmf_model_aw(int port, int id, int64_t addr, int len, int size, int burst, i
 int lmf_model_w(int port, const uint32_t *data, const uint32_t *strb, int last, int64_t cycle);
 int lmf_model_r(int port, int id, const uint32_t *data, int resp, int last, int64_t cycle);
 int lmf_model_b(int port, int id, int resp, int64_t cycle);
+int lmf_model_w_owed(int port);
+int lmf_model_ar_quiesce_count(void);
 
 // Event ports
 int lmf_model_admit(int subch, int entry, int cls, int source, int64_t line, int write, int merged,

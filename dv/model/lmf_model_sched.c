@@ -66,12 +66,26 @@ static int bank_ready_since(const struct subch_state *subch, const struct req *r
 // ---------------------------------------------------------------------------
 // Rules that move with the pick pipeline
 
-// B is the first port event that shows a write's last beat in the write buffer. The select
-// stage can pick the write in the cycle after that beat, so its pick event comes one cycle
-// after B at the earliest. Coherent write data shows no port event and is never known.
+// Every admitted line is written into the write buffer at the edge that ends its admit
+// event's cycle. The select stage can pick the write in the next cycle, so its pick event
+// comes two cycles after the admit event at the earliest.
 uint64_t lmf_write_eligible_from(const struct req *req) {
-  if (req->source == LMF_SOURCE_COH || !req->buffered_cycle) return 0;
+  if (!req->admitted || !req->write) return 0;
   return req->buffered_cycle + LMF_WBUF_LAG;
+}
+
+// Tell whether a lookup in the cycle sees the line in the write buffer. A line admitted in the
+// cycle before reads as incomplete, because the outputs apply the clear of alloc.
+int lmf_line_written_by(const struct req *req, uint64_t cycle) {
+  return req->admitted && req->write && req->buffered_cycle < cycle;
+}
+
+// A mark set at an edge reaches the tier of a pick event four cycles later, through qualify,
+// tier and select. The closure marks an entry at its first lookup edge at the earliest and n
+// edges later at the latest for an entry n steps away, so both readings are accepted between.
+int lmf_marked_by(const struct req *req, uint64_t cycle, int surely) {
+  if (!req->marked) return 0;
+  return (surely ? req->mark_sure : req->mark_first) + LMF_MARK_TIER_LAG <= cycle;
 }
 
 // A lookup finds the entry usable as a merge or forward target only when the entry's select
@@ -122,7 +136,7 @@ int lmf_surely_eligible(const struct subch_state *subch, const struct req *req, 
     uint64_t data_from = lmf_write_eligible_from(req);
     if (!data_from || data_from > from) return 0;
 
-    // A merge target stays merge-pending until the merged data is in, which only B shows
+    // A merge target is masked until the merged line is written
     for (const struct req *merge = req->merges; merge; merge = merge->merge_next) {
       data_from = lmf_write_eligible_from(merge);
       if (!data_from || data_from > from) return 0;
@@ -232,14 +246,23 @@ static int check_tier(int subch_index, struct req *req, int tier, int mode, uint
   const char *where = lmf_where_subch(subch_index);
   const struct bank_state *bank = &subch->bank[req->bank];
   uint64_t from = cycle > LMF_PIPE_WINDOW ? cycle - LMF_PIPE_WINDOW : 0;
+  int possibly_marked = lmf_marked_by(req, cycle, 0);
+  int surely_marked = lmf_marked_by(req, cycle, 1);
   int settled;
   int errors = 0;
 
-  // Check the tiers the entry can belong to
+  // Check the tiers the entry can belong to, a marked entry's among them
+  if (req->cls != LMF_CLASS_COH && tier == LMF_TIER_COH) lmf_state.count.marked_picks++;
   if (req->forwarded) {
-    if (tier == LMF_TIER_REST || (tier == LMF_TIER_COH && req->cls != LMF_CLASS_COH))
+    if (tier == LMF_TIER_REST ||
+        (tier == LMF_TIER_COH && req->cls != LMF_CLASS_COH && !possibly_marked))
       errors += lmf_fail(cycle, where, "forwarded read entry %d picked from the %s tier",
                          req->entry, lmf_tier_name[tier]);
+    if (tier == LMF_TIER_HIT && surely_marked)
+      errors += lmf_fail(cycle, where,
+                         "forwarded read entry %d, marked in cycle %llu, picked from the row-hit "
+                         "tier (Interface specification, Scheduling)",
+                         req->entry, (unsigned long long)req->mark_sure);
     if (tier == LMF_TIER_URGENT && !urgency_possible(req, cycle))
       errors += lmf_fail(cycle, where,
                          "forwarded read entry %d picked from the urgent tier with no source of "
@@ -250,9 +273,18 @@ static int check_tier(int subch_index, struct req *req, int tier, int mode, uint
   if (req->cls == LMF_CLASS_COH && tier != LMF_TIER_URGENT && tier != LMF_TIER_COH)
     errors += lmf_fail(cycle, where, "coherent entry %d picked from the %s tier", req->entry,
                        lmf_tier_name[tier]);
-  if (req->cls != LMF_CLASS_COH && tier == LMF_TIER_COH)
-    errors += lmf_fail(cycle, where, "class %s entry %d picked from the coherent tier",
+  if (req->cls != LMF_CLASS_COH && tier == LMF_TIER_COH && !possibly_marked)
+    errors += lmf_fail(cycle, where,
+                       "class %s entry %d picked from the coherent tier without a coherent mark "
+                       "(Interface specification, Scheduling)",
                        lmf_class_name[req->cls], req->entry);
+  if (req->cls != LMF_CLASS_COH && surely_marked &&
+      (tier == LMF_TIER_HIT || tier == LMF_TIER_REST))
+    errors += lmf_fail(cycle, where,
+                       "class %s entry %d, marked in cycle %llu, picked from the %s tier "
+                       "(Interface specification, Scheduling)",
+                       lmf_class_name[req->cls], req->entry, (unsigned long long)req->mark_sure,
+                       lmf_tier_name[tier]);
   if (surely_urgent(req, from) && tier != LMF_TIER_URGENT)
     errors += lmf_fail(cycle, where,
                        "entry %d picked from the %s tier although urgent: %d bypasses "
@@ -302,7 +334,7 @@ static int check_tier(int subch_index, struct req *req, int tier, int mode, uint
       continue;
     if (surely_urgent(other, from))
       other_tier = LMF_TIER_URGENT;
-    else if (other->cls == LMF_CLASS_COH)
+    else if (other->cls == LMF_CLASS_COH || lmf_marked_by(other, from, 1))
       other_tier = LMF_TIER_COH;
     else if (settled && other->write == mode && !bank_may_mask(subch, other, cycle))
       other_tier = surely_row_hit(subch, other, cycle) ? LMF_TIER_HIT : LMF_TIER_REST;
@@ -378,6 +410,7 @@ static int check_mode_allows(int subch_index, const struct req *req, int tier, i
   uint64_t from = cycle > LMF_PIPE_WINDOW ? cycle - LMF_PIPE_WINDOW : 0;
   const struct req *blocker;
   if (tier == LMF_TIER_URGENT || req->cls == LMF_CLASS_COH || req->forwarded || !from) return 0;
+  if (lmf_marked_by(req, cycle, 0)) return 0;
   if (req->write == mode || !mode_settled(subch, mode, cycle)) return 0;
   lmf_state.count.mode_judged++;
   blocker = surely_pending(subch, !req->write, from, req, NULL);
@@ -513,6 +546,13 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
     errors +=
         lmf_fail(cycle, where, "write entry %d (line 0x%llx) picked before its data was complete",
                  entry, (unsigned long long)req->line_addr);
+  else if (req->write && lmf_write_eligible_from(req) > (uint64_t)cycle)
+    errors += lmf_fail(cycle, where,
+                       "write entry %d (line 0x%llx) picked %llu cycles after its admit event, "
+                       "before its line was in the write buffer (Interface specification, "
+                       "Scheduling)",
+                       entry, (unsigned long long)req->line_addr,
+                       (unsigned long long)((uint64_t)cycle - req->admit_cycle));
   if (req->nonmod && req->source < LMF_PORTS) {
     for (int e = 0; e < LMF_ENTRIES; e++) {
       struct req *other = subch->entry[e];
@@ -566,7 +606,7 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
   req->pick_cycle = (uint64_t)cycle;
   subch->entry[entry] = NULL;
   subch->occupancy[req->cls]--;
-  if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank][req->write]--;
+  if (req->source < LMF_PORTS && !req->forwarded) subch->bank_axi[req->bank]--;
 
   // Count bypasses of older entries of the bank
   for (int e = 0; e < LMF_ENTRIES && !req->forwarded; e++) {

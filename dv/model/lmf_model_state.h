@@ -12,7 +12,9 @@
 #define LMF_BANK_MARGIN 4
 #define LMF_R_BUFFER_SLACK 8
 #define LMF_BANK_HISTORY 4
-#define LMF_WBUF_LAG 1
+#define LMF_WBUF_LAG 2
+#define LMF_ADMIT_AFTER_W 3
+#define LMF_MARK_TIER_LAG 4
 #define LMF_UNPIN_LAG 1
 #define LMF_URGENT_SLACK 2
 #define LMF_MODE_SLACK 4
@@ -67,6 +69,9 @@ struct req {
   uint64_t buffered_cycle;
   uint64_t merge_due_cycle;
   uint64_t forward_due_cycle;
+  int marked;
+  uint64_t mark_first;
+  uint64_t mark_sure;
 
   int picked;
   uint64_t pick_cycle;
@@ -106,6 +111,7 @@ struct burst {
   int *beat_run;
   struct req *reqs;
   int beats_done;
+  uint64_t last_w_cycle;
   int answered;
   int live;
   int wlast_errors;
@@ -196,7 +202,7 @@ struct grant_check {
 struct subch_state {
   struct req *entry[LMF_ENTRIES];
   int occupancy[LMF_CLASSES];
-  int bank_axi[LMF_BANKS][2];
+  int bank_axi[LMF_BANKS];
   uint64_t seq;
   uint64_t last_admit_cycle;
   int admitted_ever;
@@ -253,7 +259,7 @@ struct counts {
   uint64_t ar, aw, w, r, b, admits, merges, forwards, picks, cmds, returns, coh_reqs, coh_rsps;
   uint64_t stale_returns, resets;
   uint64_t mode_judged, mode_changes_judged, merges_due, forwards_due, grants_judged;
-  uint64_t acks_judged, urgent_judged;
+  uint64_t acks_judged, urgent_judged, marks, marked_picks, ar_quiesce;
 };
 
 struct lmf_model_state {
@@ -281,6 +287,9 @@ struct lmf_model_state {
   int idle_reported;
   int quiesce_seen;
   uint64_t quiesce_cycle;
+  int ctrl_quiesce;
+  int ctrl_quiesce_before;
+  uint64_t ctrl_quiesce_cycle;
   int tracing;
   uint64_t trace_line;
   struct subch_state subch[LMF_SUBCH];
@@ -321,6 +330,8 @@ void lmf_count_waits(uint64_t from, uint64_t to);
 
 // Rules that follow the pick pipeline and the write buffer
 uint64_t lmf_write_eligible_from(const struct req *req);
+int lmf_line_written_by(const struct req *req, uint64_t cycle);
+int lmf_marked_by(const struct req *req, uint64_t cycle, int surely);
 int lmf_lookup_sees(uint64_t pick_cycle, uint64_t admit_cycle);
 int lmf_surely_not_candidate(const struct subch_state *subch, const struct req *req,
                              uint64_t lookup);

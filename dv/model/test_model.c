@@ -182,16 +182,16 @@ static void test_newest_write(void) {
   fill(&full, first, ~0ull);
   fill(&narrow, second, 0xf00ull);
   memset(&zero, 0, sizeof(zero));
+  lmf_model_ar(2, 3, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
   lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
   lmf_model_aw(1, 2, ADDR + 8, 0, 2, LMF_BURST_INCR, 0, 2, 0, 100);
-  lmf_model_ar(2, 3, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_w(0, full.data, full.mask, 1, 100);
+  lmf_model_w(1, narrow.data, narrow.mask, 1, 101);
 
   // Admission order: full write, read, narrow write
-  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
-  lmf_model_w(0, full.data, full.mask, 1, 102);
-  lmf_model_admit(0, 1, LMF_CLASS_BE, 2, LINE, 0, 0, 0, 0, 5, 3, 103);
-  lmf_model_admit(0, 2, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 104);
-  lmf_model_w(1, narrow.data, narrow.mask, 1, 104);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 103);
+  lmf_model_admit(0, 1, LMF_CLASS_BE, 2, LINE, 0, 0, 0, 0, 5, 3, 104);
+  lmf_model_admit(0, 2, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 105);
   lmf_model_b(0, 1, LMF_RESP_OKAY, 106);
   lmf_model_b(1, 2, LMF_RESP_OKAY, 106);
   EXPECT(lmf_model_error_count() == 0);
@@ -245,11 +245,11 @@ static void test_merge_and_forward(void) {
 
   // Bytes 0 to 31 then 16 to 47, merged into one command
   lmf_model_aw(0, 7, ADDR, 0, 5, LMF_BURST_INCR, 0, 2, 0, 100);
-  lmf_model_admit(0, 4, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 7, 102);
-  lmf_model_w(0, low.data, low.mask, 1, 102);
+  lmf_model_w(0, low.data, low.mask, 1, 100);
+  lmf_model_admit(0, 4, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 7, 103);
   lmf_model_aw(1, 8, ADDR + 16, 0, 6, LMF_BURST_INCR, 0, 2, 0, 103);
-  lmf_model_admit(0, 0, LMF_CLASS_WR, 1, LINE, 1, 1, 0, 4, 0, 8, 105);
-  lmf_model_w(1, middle.data, middle.mask, 1, 106);
+  lmf_model_w(1, middle.data, middle.mask, 1, 103);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 1, LINE, 1, 1, 0, 4, 0, 8, 106);
   memcpy(expected, low_bytes, 64);
   memcpy(expected + 16, middle_bytes + 16, 32);
   fill(&merged_line, expected, 0xffffffffffffull);
@@ -261,8 +261,8 @@ static void test_merge_and_forward(void) {
 
   // A full write serves a read from the write buffer
   lmf_model_aw(0, 9, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 120);
-  lmf_model_admit(0, 5, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 9, 122);
-  lmf_model_w(0, full.data, full.mask, 1, 122);
+  lmf_model_w(0, full.data, full.mask, 1, 120);
+  lmf_model_admit(0, 5, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 9, 123);
   lmf_model_ar(1, 9, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 123);
   lmf_model_admit(0, 6, LMF_CLASS_BE, 1, LINE, 0, 0, 1, 5, 7, 9, 125);
   lmf_model_pick(0, 6, LMF_TIER_HIT, 1, 0, 130);
@@ -289,11 +289,11 @@ static void test_reset(void) {
 
   // Bytes 0 to 31 reach the back end, bytes 32 to 63 do not
   lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
-  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
-  lmf_model_w(0, low.data, low.mask, 1, 102);
-  lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 103);
+  lmf_model_w(0, low.data, low.mask, 1, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 103);
+  lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 101);
+  lmf_model_w(1, high.data, high.mask, 1, 101);
   lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 104);
-  lmf_model_w(1, high.data, high.mask, 1, 104);
   lmf_model_pick(0, 0, LMF_TIER_REST, 0, 1, 110);
   command(1, 0, &low, 110);
   lmf_model_reset(112);
@@ -457,42 +457,43 @@ static void test_flow_rules(void) {
   for (int busy = 1; busy >= 0; busy--) {
     lmf_model_init(0, 13);
     lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
-    lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
-    lmf_model_w(0, full.data, full.mask, 1, 103);
+    lmf_model_w(0, full.data, full.mask, 1, 100);
+    lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 103);
     if (busy) lmf_model_be_evt(0, 0, 2, 0, 0, 0, 40, 104);
     lmf_model_b(0, 1, LMF_RESP_OKAY, 106);
     lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 110);
-    lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 112);
-    lmf_model_w(1, full.data, full.mask, 1, 113);
+    lmf_model_w(1, full.data, full.mask, 1, 110);
+    lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 0, 0, 0, 0, 2, 113);
     EXPECT(lmf_model_error_count() == 0);
     lmf_model_pick(0, 0, LMF_TIER_REST, 0, 1, 150);
     EXPECT(lmf_model_error_count() == busy);
   }
 
-  // Merge an AXI write into a coherent write
+  // Merge an AXI write into a coherent write, which is marked
   lmf_model_init(0, 16);
   lmf_model_coh_credit(1, 0, 0, 98);
   lmf_model_coh_req(LMF_COH_WRITE_FULL, 1, LINE, full.data, full.mask, 100);
   lmf_model_admit(0, 0, LMF_CLASS_COH, 3, LINE, 1, 0, 0, 0, 0, 1, 102);
   lmf_model_aw(0, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 104);
-  EXPECT(lmf_model_admit(0, 1, LMF_CLASS_WR, 0, LINE, 1, 1, 0, 0, 0, 2, 106) == 1);
+  lmf_model_w(0, full.data, full.mask, 1, 104);
+  EXPECT(lmf_model_admit(0, 1, LMF_CLASS_WR, 0, LINE, 1, 1, 0, 0, 0, 2, 107) == 1);
 
   // Pick a merge target in the cycle after the merge's lookup
   lmf_model_init(0, 17);
   lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
-  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
-  lmf_model_w(0, full.data, full.mask, 1, 103);
+  lmf_model_w(0, full.data, full.mask, 1, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 103);
   lmf_model_b(0, 1, LMF_RESP_OKAY, 106);
-  lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 107);
+  lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 106);
+  lmf_model_w(1, full.data, full.mask, 1, 106);
   lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 1, 0, 0, 0, 2, 109);
-  lmf_model_w(1, full.data, full.mask, 1, 109);
   EXPECT(lmf_model_pick(0, 0, LMF_TIER_REST, 0, 1, 110) == 1);
 
   // Pick a pinned write in the cycle after its forwarded read
   lmf_model_init(0, 18);
   lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
-  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
-  lmf_model_w(0, full.data, full.mask, 1, 103);
+  lmf_model_w(0, full.data, full.mask, 1, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 103);
   lmf_model_b(0, 1, LMF_RESP_OKAY, 106);
   lmf_model_ar(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 107);
   lmf_model_admit(0, 1, LMF_CLASS_BE, 1, LINE, 0, 0, 1, 0, 1, 2, 109);
@@ -502,11 +503,12 @@ static void test_flow_rules(void) {
   // A merge into a pinned write, and an urgent pick with no source of urgency
   lmf_model_init(0, 14);
   lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
-  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102);
-  lmf_model_w(0, full.data, full.mask, 1, 103);
+  lmf_model_w(0, full.data, full.mask, 1, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 103);
   lmf_model_ar(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 104);
   lmf_model_admit(0, 1, LMF_CLASS_BE, 1, LINE, 0, 0, 1, 0, 1, 2, 106);
-  lmf_model_aw(2, 3, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 107);
+  lmf_model_aw(2, 3, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 105);
+  lmf_model_w(2, full.data, full.mask, 1, 105);
   EXPECT(lmf_model_admit(0, 2, LMF_CLASS_WR, 2, LINE, 1, 1, 0, 0, 0, 3, 109) == 1);
   EXPECT(lmf_model_pick(0, 1, LMF_TIER_URGENT, 1, 0, 112) == 1);
   lmf_model_quiet(0);
@@ -536,17 +538,17 @@ static int bank_pick(int k, int write, int tier, int mode, int64_t cycle) {
   return errors;
 }
 
-// Admit a full write of port 0 as entry k, with its W beat and B
+// Admit a full write of port 0 as entry k, its W beat with the AW, then B
 static void bank_write(int k, int64_t cycle) {
   struct line_words full;
   uint8_t bytes[64];
   uint64_t line = (uint64_t)k << 7;
   pattern(bytes, (uint8_t)k);
   fill(&full, bytes, ~0ull);
-  lmf_model_aw(0, 0x40 + k, (int64_t)(line << 6), 0, 6, LMF_BURST_INCR, 0, 2, 0, cycle - 2);
+  lmf_model_aw(0, 0x40 + k, (int64_t)(line << 6), 0, 6, LMF_BURST_INCR, 0, 2, 0, cycle - 3);
+  lmf_model_w(0, full.data, full.mask, 1, cycle - 3);
   lmf_model_admit(0, k, LMF_CLASS_WR, 0, (int64_t)line, 1, 0, 0, 0, 0, 0x40 + k, cycle);
-  lmf_model_w(0, full.data, full.mask, 1, cycle + 1);
-  lmf_model_b(0, 0x40 + k, LMF_RESP_OKAY, cycle + 3);
+  lmf_model_b(0, 0x40 + k, LMF_RESP_OKAY, cycle + 1);
 }
 
 static void test_mode_rules(void) {
@@ -596,6 +598,168 @@ static void test_mode_rules(void) {
   lmf_model_quiet(0);
 }
 
+// Pick an entry of subchannel 0 on the given line and send its command
+static int line_pick(int entry, uint64_t line, int write, int tag, int tier, int64_t cycle) {
+  struct lmf_map map;
+  struct lmf_dram dram;
+  struct line_words zero;
+  int errors;
+  memset(&zero, 0, sizeof(zero));
+  lmf_map_default(&map);
+  lmf_map_line(&map, line, &dram);
+  errors = lmf_model_pick(0, entry, tier, 0, write, cycle);
+  errors += lmf_model_be_cmd(0, write, dram.rank, dram.bank_group, dram.bank, (int)dram.row,
+                             dram.column, tag, 0, 0, zero.data, zero.mask, cycle);
+  return errors;
+}
+
+// Writes admitted with their data, the shared bank cap and QUIESCE
+static void test_admission_rules(void) {
+  struct line_words full;
+  uint8_t bytes[64];
+
+  printf("test_model: writes admitted with data, bank cap, merge timing and quiesce\n");
+  lmf_model_quiet(1);
+  pattern(bytes, 0x5a);
+  fill(&full, bytes, ~0ull);
+
+  // A write admitted before its beat, and one admitted two cycles after it
+  lmf_model_init(0, 30);
+  lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  EXPECT(lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 103) == 1);
+  lmf_model_init(0, 31);
+  lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_w(0, full.data, full.mask, 1, 100);
+  EXPECT(lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 102) == 1);
+
+  // B in the cycle of the admit event, before the line is in the write buffer
+  lmf_model_init(0, 32);
+  lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+  lmf_model_w(0, full.data, full.mask, 1, 100);
+  EXPECT(lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 103) == 0);
+  EXPECT(lmf_model_b(0, 1, LMF_RESP_OKAY, 103) == 1);
+
+  // Two reads and two writes to rows 1 to 4 of one bank against a cap of 3
+  lmf_model_init(0, 33);
+  for (int k = 1; k <= 4; k++) {
+    uint64_t line = LINE + ((uint64_t)k << 13);
+    if (k <= 2) {
+      lmf_model_ar(k - 1, 1, (int64_t)(line << 6), 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+    } else {
+      lmf_model_aw(2, k, (int64_t)(line << 6), 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+      lmf_model_w(2, full.data, full.mask, 1, 97 + k);
+    }
+  }
+  lmf_model_admit(0, 0, LMF_CLASS_BE, 0, LINE + (1 << 13), 0, 0, 0, 0, 0, 1, 103);
+  lmf_model_admit(0, 1, LMF_CLASS_BE, 1, LINE + (2 << 13), 0, 0, 0, 0, 1, 1, 104);
+  lmf_model_admit(0, 2, LMF_CLASS_WR, 2, LINE + (3 << 13), 1, 0, 0, 0, 0, 3, 105);
+  lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 106);
+  EXPECT(lmf_model_error_count() == 0);
+  lmf_model_admit(0, 3, LMF_CLASS_WR, 2, LINE + (4 << 13), 1, 0, 0, 0, 0, 4, 106);
+  lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 107);
+  EXPECT(lmf_model_error_count() == 1);
+
+  // A merge into a target admitted in the cycle before, and into one whose merge is being
+  // written; a cycle later both are legal
+  for (int later = 0; later <= 1; later++) {
+    int64_t first = 104 + later;
+    int64_t second = first + 2;
+    lmf_model_init(0, 34);
+    for (int k = 0; k < 4; k++) {
+      lmf_model_aw(k < 3 ? k : 2, k, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+      lmf_model_w(k < 3 ? k : 2, full.data, full.mask, 1, 100 + k / 3);
+    }
+    lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 0, 103);
+    lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 1, 0, 0, 0, 1, first);
+    lmf_model_admit(0, 2, LMF_CLASS_WR, 2, LINE, 1, 1, 0, 0, 0, 2, second);
+    lmf_model_admit(0, 3, LMF_CLASS_WR, 2, LINE, 1, 1, 0, 0, 0, 3, second + 1 + later);
+    lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 120);
+    EXPECT(lmf_model_error_count() == 2 * !later);
+  }
+
+  // Under QUIESCE an AR on any port only while some port owes W beats, and never an AW. The
+  // beat that port 0 takes at the edge of port 1's AR still counts as owed.
+  lmf_model_init(0, 35);
+  EXPECT(lmf_model_ar(1, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100) == 0);
+  lmf_model_quiesce(1, 100);
+  EXPECT(lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100) == 0);
+  EXPECT(lmf_model_ar(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 101) == 0);
+  EXPECT(lmf_model_w_owed(0) == 1 && lmf_model_w_owed(1) == 0);
+  lmf_model_w(0, full.data, full.mask, 1, 102);
+  EXPECT(lmf_model_ar(1, 3, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 102) == 0);
+  EXPECT(lmf_model_ar(2, 4, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 103) == 1);
+  EXPECT(lmf_model_aw(2, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 103) == 1);
+  EXPECT(lmf_model_ar_quiesce_count() == 2);
+  lmf_model_quiesce(0, 104);
+  EXPECT(lmf_model_ar(1, 5, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 105) == 0);
+  lmf_model_quiesce(1, 110);
+  lmf_model_reset(112);
+  EXPECT(lmf_model_aw(1, 3, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 120) == 0);
+  lmf_model_quiet(0);
+}
+
+// Coherent marks on the tier of a pick and on forwarding
+static void test_marks(void) {
+  struct line_words zero, full;
+  uint8_t bytes[64];
+  uint64_t other = LINE + (5 << 13);
+
+  printf("test_model: coherent marks\n");
+  lmf_model_quiet(1);
+  memset(&zero, 0, sizeof(zero));
+  pattern(bytes, 0x66);
+  fill(&full, bytes, ~0ull);
+
+  // A read of the line picked as a coherent entry too early, in time, and surely marked
+  // from the rest tier
+  for (int k = 0; k < 4; k++) {
+    static const int pick_cycle[4] = {106, 107, 107, 108};
+    static const int tier[4] = {LMF_TIER_COH, LMF_TIER_COH, LMF_TIER_REST, LMF_TIER_REST};
+    static const int faults[4] = {1, 0, 1, 1};
+    lmf_model_init(0, 40);
+    lmf_model_ar(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+    lmf_model_admit(0, 0, LMF_CLASS_BE, 0, LINE, 0, 0, 0, 0, 0, 1, 102);
+    lmf_model_coh_req(LMF_COH_READ_LINE, 1, LINE, zero.data, zero.mask, 102);
+    lmf_model_admit(0, 1, LMF_CLASS_COH, 3, LINE, 0, 0, 0, 0, 1, 1, 104);
+    EXPECT(line_pick(0, LINE, 0, 0, tier[k], pick_cycle[k]) == faults[k]);
+  }
+
+  // The mark spreads to the older non-modifiable read of the port and ID a cycle later
+  for (int k = 0; k < 3; k++) {
+    static const int pick_cycle[3] = {108, 108, 109};
+    static const int tier[3] = {LMF_TIER_COH, LMF_TIER_REST, LMF_TIER_REST};
+    static const int faults[3] = {0, 0, 1};
+    lmf_model_init(0, 41);
+    lmf_model_ar(0, 1, (int64_t)(other << 6), 0, 6, LMF_BURST_INCR, 0, 0, 0, 100);
+    lmf_model_ar(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 0, 0, 101);
+    lmf_model_admit(0, 0, LMF_CLASS_BE, 0, (int64_t)other, 0, 0, 0, 0, 0, 1, 102);
+    lmf_model_admit(0, 1, LMF_CLASS_BE, 0, LINE, 0, 0, 0, 0, 1, 1, 103);
+    lmf_model_coh_req(LMF_COH_READ_LINE, 1, LINE, zero.data, zero.mask, 103);
+    lmf_model_admit(0, 2, LMF_CLASS_COH, 3, LINE, 0, 0, 0, 0, 2, 1, 105);
+    EXPECT(line_pick(0, other, 0, 0, tier[k], pick_cycle[k]) == faults[k]);
+  }
+
+  // A coherent write merges into an AXI write and marks it, so no read forwards from it and
+  // no write merges into it
+  for (int write = 0; write <= 1; write++) {
+    lmf_model_init(0, 42);
+    lmf_model_aw(0, 1, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 100);
+    lmf_model_w(0, full.data, full.mask, 1, 100);
+    lmf_model_admit(0, 0, LMF_CLASS_WR, 0, LINE, 1, 0, 0, 0, 0, 1, 103);
+    lmf_model_coh_req(LMF_COH_WRITE_FULL, 2, LINE, full.data, full.mask, 104);
+    EXPECT(lmf_model_admit(0, 1, LMF_CLASS_COH, 3, LINE, 1, 1, 0, 0, 0, 2, 106) == 0);
+    if (write) {
+      lmf_model_aw(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 105);
+      lmf_model_w(1, full.data, full.mask, 1, 105);
+      EXPECT(lmf_model_admit(0, 1, LMF_CLASS_WR, 1, LINE, 1, 1, 0, 0, 0, 2, 108) == 1);
+    } else {
+      lmf_model_ar(1, 2, ADDR, 0, 6, LMF_BURST_INCR, 0, 2, 0, 105);
+      EXPECT(lmf_model_admit(0, 1, LMF_CLASS_BE, 1, LINE, 0, 0, 1, 0, 1, 2, 108) == 1);
+    }
+  }
+  lmf_model_quiet(0);
+}
+
 int main(void) {
   test_map();
   test_pattern();
@@ -607,6 +771,8 @@ int main(void) {
   test_order_rules();
   test_flow_rules();
   test_mode_rules();
+  test_admission_rules();
+  test_marks();
   printf("test_model: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }
