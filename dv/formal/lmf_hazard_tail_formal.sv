@@ -37,10 +37,12 @@ module lmf_hazard_tail_formal
   logic           [Entries-1:0]              blocked;
   logic           [Entries-1:0]              pinned;
   logic           [Entries-1:0]              merge_pending;
+  logic           [Entries-1:0]              marked;
 
   logic           [Entries-1:0]              held;
   logic           [Entries-1:0]              held_write;
   logic           [Entries-1:0]              held_forwarded;
+  logic           [Entries-1:0]              held_coherent;
   entry_t         [Entries-1:0]              held_source;
   logic           [Entries-1:0]              picked_now;
   logic                                      select_allowed;
@@ -88,6 +90,7 @@ module lmf_hazard_tail_formal
       .blocked          (blocked),
       .pinned           (pinned),
       .merge_pending    (merge_pending),
+      .marked           (marked),
       .raw_blocked_reads()
   );
 
@@ -161,6 +164,7 @@ module lmf_hazard_tail_formal
     if (allocate) begin
       held_write[lookup_entry]     <= lookup_write;
       held_forwarded[lookup_entry] <= lookup_result.forward;
+      held_coherent[lookup_entry]  <= lookup_source == SourceCoh;
       held_source[lookup_entry]    <= lookup_result.target;
     end
   end
@@ -254,6 +258,17 @@ module lmf_hazard_tail_formal
       records_match : assert (record_sound == '1);
       age_order : assert (age_sound == '1);
       pick_takeable : assert (pick_sound);
+    end
+  end
+
+  // Check the coherent marks
+  always_comb begin
+    if (rst_n) begin
+      marks_held : assert ((marked & ~held) == '0);
+      coherent_marked : assert ((held & held_coherent & ~marked) == '0);
+      marked_untouched :
+      assert (!(lookup.valid && (lookup_result.merge || lookup_result.forward) &&
+                marked[lookup_result.target]));
     end
   end
 

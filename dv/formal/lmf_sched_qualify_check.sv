@@ -6,21 +6,23 @@ module lmf_sched_qualify_check
     input logic clk,
     input logic rst_n,
 
-    input logic [PoolEntries-1:0] entry_valid,
-    input logic [PoolEntries-1:0] entry_write,
-    input logic [PoolEntries-1:0] entry_forwarded,
-    input logic [PoolEntries-1:0] blocked,
-    input logic [PoolEntries-1:0] pinned,
-    input logic [PoolEntries-1:0] merge_pending,
-    input logic [PoolEntries-1:0] data_complete,
-    input logic [PoolEntries-1:0] entry_bank_ready,
-    input logic [PoolEntries-1:0] entry_row_hit,
-    input logic [PoolEntries-1:0] qos_urgent,
-    input logic [PoolEntries-1:0] starve_urgent,
-    input logic [PoolEntries-1:0] wait_urgent,
-    input logic [PoolEntries-1:0] eligible,
-    input logic [PoolEntries-1:0] qualified_starving,
-    input logic [PoolEntries-1:0] qualified_row_hit
+    input logic  [PoolEntries-1:0] entry_valid,
+    input logic  [PoolEntries-1:0] entry_write,
+    input logic  [PoolEntries-1:0] entry_forwarded,
+    input logic  [PoolEntries-1:0] blocked,
+    input logic  [PoolEntries-1:0] pinned,
+    input logic  [PoolEntries-1:0] merge_pending,
+    input logic  [PoolEntries-1:0] data_complete,
+    input logic  [PoolEntries-1:0] entry_bank_ready,
+    input logic  [PoolEntries-1:0] entry_row_hit,
+    input logic  [PoolEntries-1:0] qos_urgent,
+    input logic  [PoolEntries-1:0] starve_urgent,
+    input logic  [PoolEntries-1:0] wait_urgent,
+    input logic  [PoolEntries-1:0] marked,
+    input logic  [PoolEntries-1:0] eligible,
+    input tier_e [PoolEntries-1:0] qualified_tier,
+    input logic  [PoolEntries-1:0] qualified_starving,
+    input logic  [PoolEntries-1:0] qualified_row_hit
 );
 
   logic [PoolEntries-1:0] could_go;
@@ -28,6 +30,7 @@ module lmf_sched_qualify_check
   logic [PoolEntries-1:0] hit_holdable;
   logic [PoolEntries-1:0] starving_expected;
   logic [PoolEntries-1:0] holdable_expected;
+  logic [PoolEntries-1:0] coherent_expected;
 
   // Find the starving entries that could be picked now, and the row hits they would hold
   always_comb begin
@@ -46,9 +49,11 @@ module lmf_sched_qualify_check
     if (!rst_n) begin
       starving_expected <= '0;
       holdable_expected <= '0;
+      coherent_expected <= '0;
     end else begin
       starving_expected <= starving & could_go;
       holdable_expected <= hit_holdable;
+      coherent_expected <= marked & ~starving & ~wait_urgent & ~qos_urgent;
     end
   end
 
@@ -64,6 +69,18 @@ module lmf_sched_qualify_check
   holdable_hits_marked :
   assert property (@(posedge clk) disable iff (!rst_n) qualified_row_hit == holdable_expected)
   else $error("holdable row hits marked %h, expected %h", qualified_row_hit, holdable_expected);
+
+  // An entry that a coherent request waits for goes in either mode, in the coherent tier
+  marked_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (marked & could_go & ~eligible) == '0)
+  else $error("marked entries not eligible: %h", $sampled(marked & could_go & ~eligible));
+
+  for (genvar entry = 0; entry < PoolEntries; entry++) begin : g_entry
+    marked_coherent_tier :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      coherent_expected[entry] |-> qualified_tier[entry] == TierCoh)
+    else $error("marked entry %0d qualified in tier %0d", entry, qualified_tier[entry]);
+  end
 
 endmodule
 

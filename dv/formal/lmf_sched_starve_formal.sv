@@ -21,6 +21,7 @@ module lmf_sched_starve_formal #(
     input logic [Entries-1:0] ready,
     input logic [Entries-1:0] row_hit,
     input logic [Entries-1:0] qos_urgent,
+    input logic [Entries-1:0] coherent,
 
     // Credits and the bank gap, applied after the tiers are formed
     input logic [Entries-1:0] live
@@ -48,6 +49,7 @@ module lmf_sched_starve_formal #(
   logic [      Entries-1:0]                     eligible;
   logic [      Entries-1:0]                     pickable;
   logic [      Entries-1:0]                     urgent_live;
+  logic [      Entries-1:0]                     coherent_live;
   logic [      Entries-1:0]                     hit_live;
   logic [      Entries-1:0]                     candidates;
   logic [      Entries-1:0]                     winner;
@@ -134,11 +136,15 @@ module lmf_sched_starve_formal #(
   end
 
   // Pick the oldest live entry of the highest tier that has one
+  // Coherent and marked entries take the tier between urgent and row hit.
   always_comb begin
-    urgent_live = pickable & urgent & live;
-    hit_live    = pickable & row_hit & live;
+    urgent_live   = pickable & urgent & live;
+    coherent_live = pickable & coherent & live;
+    hit_live      = pickable & row_hit & live;
     if (urgent_live != '0) begin
       candidates = urgent_live;
+    end else if (coherent_live != '0) begin
+      candidates = coherent_live;
     end else if (hit_live != '0) begin
       candidates = hit_live;
     end else begin

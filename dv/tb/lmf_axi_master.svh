@@ -18,6 +18,8 @@ class axi_burst;
   longint unsigned accept_cycle;
   int beats_seen;
   int epoch;
+  int w_taken;
+  longint unsigned w_done_cycle;
 
   function axi_ax_t ax();
     axi_ax_t value;
@@ -150,6 +152,7 @@ class axi_master;
   axi_burst reads[int][$];
   axi_burst writes[int][$];
   axi_burst open_run;
+  axi_burst w_waiting[$];
   int epoch;
   int ar_queued;
   int aw_queued;
@@ -190,6 +193,12 @@ class axi_master;
 
   function int outstanding();
     return reads_outstanding + writes_outstanding;
+  endfunction
+
+  // Accepted writes whose W beats have not all been taken. Under QUIESCE the
+  // ports may take AR only while this is non-zero on some port.
+  function int writes_lacking_data();
+    return w_waiting.size();
   endfunction
 
   task run();
@@ -294,6 +303,7 @@ class axi_master;
     ar_held_from_reset = 0;
     reads.delete();
     writes.delete();
+    w_waiting.delete();
     open_run = null;
     reads_outstanding = 0;
     writes_outstanding = 0;
@@ -352,7 +362,10 @@ class axi_master;
         b = aw_offered.pop_front();
         b.accept_cycle = cycle;
         b.epoch = epoch;
+        b.w_taken = 0;
+        b.w_done_cycle = 0;
         writes[ax.id].push_back(b);
+        w_waiting.push_back(b);
       end
       aw_queued--;
       writes_outstanding++;
@@ -361,6 +374,15 @@ class axi_master;
     if (vif.wvalid && vif.wready) begin
       rc = lmf_model_w(port, vif.w.data, vif.w.strb, vif.w.last, cycle);
       check_model(rc, $sformatf("W port %0d", port));
+
+      // Note when each write's data is complete, which is the earliest it can be admitted
+      if (w_waiting.size() > 0) begin
+        w_waiting[0].w_taken++;
+        if (w_waiting[0].w_taken > w_waiting[0].len) begin
+          w_waiting[0].w_done_cycle = cycle;
+          void'(w_waiting.pop_front());
+        end
+      end
     end
   endfunction
 

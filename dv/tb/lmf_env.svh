@@ -49,6 +49,14 @@ class lmf_env;
   int resets;
   bit in_reset;
 
+  // CTRL.QUIESCE as the ports see it, and the AR and AW handshakes each port
+  // took while it was set: ARs while some port owed W beats (allowed), ARs
+  // while no port owed any and AWs (both refused by the rule)
+  bit quiesce;
+  longint unsigned ar_under_quiesce[NumAxiPorts];
+  longint unsigned ar_quiesce_unowed[NumAxiPorts];
+  longint unsigned aw_under_quiesce[NumAxiPorts];
+
   // Admission and read-splitter figures from the probes of the RTL, counted
   // from start_probe_window
   typedef enum int {
@@ -168,6 +176,7 @@ class lmf_env;
     pick_evt_t pick;
     bit command_expected;
     bit block_reset;
+    longint owed_total;
     int rc;
 
     // Start of a block reset
@@ -181,6 +190,7 @@ class lmf_env;
         read_owner[subch].delete();
       end
       foreach (w_owed[port]) w_owed[port] = 0;
+      quiesce = 0;
       if (!home.in_reset) home.enter_reset();
       lmf_model_reset(now);
       load_model_config();
@@ -189,13 +199,23 @@ class lmf_env;
     home.sample_requests(now);
 
     if (sys.rst_n) begin
+      owed_total = 0;
+      foreach (w_owed[port]) if (w_owed[port] > 0) owed_total += w_owed[port];
       foreach (master[port]) begin
+        if (quiesce && master[port].vif.arvalid && master[port].vif.arready) begin
+          if (owed_total > 0) ar_under_quiesce[port]++;
+          else ar_quiesce_unowed[port]++;
+        end
+        if (quiesce && master[port].vif.awvalid && master[port].vif.awready) begin
+          aw_under_quiesce[port]++;
+        end
         master[port].sample_requests(now);
         if (master[port].vif.awvalid && master[port].vif.awready) begin
           w_owed[port] += master[port].vif.aw.len + 1;
         end
         if (master[port].vif.wvalid && master[port].vif.wready) w_owed[port]--;
       end
+      track_ctrl_write(now);
       for (int subch = 0; subch < NumSubch; subch++) begin
         admit = events.admit_evt[subch];
         if (admit.valid === 1'b1) begin
@@ -281,6 +301,17 @@ class lmf_env;
     if (progress_interval > 0 && now % progress_interval == 0 && now > 0) progress();
   endfunction
 
+  // A CTRL write takes effect at the edge that ends its access phase, so the
+  // handshakes of this edge still see the old QUIESCE
+  function void track_ctrl_write(longint unsigned now);
+    virtual lmf_apb_if vif = apb.vif;
+    if (vif.psel !== 1'b1 || vif.penable !== 1'b1 || vif.pwrite !== 1'b1) return;
+    if (vif.pready !== 1'b1 || vif.pslverr === 1'b1) return;
+    if (vif.paddr != 12'h010 || vif.pstrb[0] !== 1'b1) return;
+    quiesce = vif.pwdata[0];
+    lmf_model_quiesce(int'(quiesce), now);
+  endfunction
+
   function void track_admit(int subch, admit_evt_t admit, longint unsigned now);
     int decoded_subch;
     dram_addr_t dram;
@@ -314,6 +345,20 @@ class lmf_env;
       return 1;
     end
     return 0;
+  endfunction
+
+  // Handshakes that the QUIESCE rule refuses, over all ports
+  function longint unsigned quiesce_breaches();
+    longint unsigned total = 0;
+    foreach (master[port]) total += ar_quiesce_unowed[port] + aw_under_quiesce[port];
+    return total;
+  endfunction
+
+  // ARs taken under QUIESCE while some port owed W data, over all ports
+  function longint unsigned quiesce_reads();
+    longint unsigned total = 0;
+    foreach (master[port]) total += ar_under_quiesce[port];
+    return total;
   endfunction
 
   // Restart the counters of a measuring window

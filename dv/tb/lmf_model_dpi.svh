@@ -28,6 +28,7 @@ import "DPI-C" function void lmf_model_set_qos(
 import "DPI-C" function void lmf_model_set_rob_lines(input int port, input int reserve,
                                                       input int cap);
 import "DPI-C" function void lmf_model_set_rt_level(input int port, input int level);
+import "DPI-C" function void lmf_model_quiesce(input int quiesce, input longint cycle);
 
 // AXI handshakes, seen at the ports
 import "DPI-C" function int lmf_model_ar(
@@ -44,6 +45,8 @@ import "DPI-C" function int lmf_model_r(
   input longint cycle);
 import "DPI-C" function int lmf_model_b(
   input int port, input int id, input int resp, input longint cycle);
+import "DPI-C" function int lmf_model_w_owed(input int port);
+import "DPI-C" function int lmf_model_ar_quiesce_count();
 
 // Event ports
 import "DPI-C" function int lmf_model_admit(

@@ -181,15 +181,13 @@ module lmf_tb;
     line_req_t [NumAxiPorts-1:0] wr_heads;
     line_req_t coh_head;
     logic [NumClasses-1:0] class_allowed;
-    logic [NumBanks-1:0] bank_read_full;
-    logic [NumBanks-1:0] bank_write_full;
+    logic [NumBanks-1:0] bank_full;
 
     assign rd_heads = dut.g_subch[subch].u_subch.u_admit.rd_req;
     assign wr_heads = dut.g_subch[subch].u_subch.u_admit.wr_req;
     assign coh_head = dut.g_subch[subch].u_subch.u_admit.coh_req;
     assign class_allowed = dut.g_subch[subch].u_subch.u_admit.class_allowed;
-    assign bank_read_full = dut.g_subch[subch].u_subch.u_admit.bank_read_full;
-    assign bank_write_full = dut.g_subch[subch].u_subch.u_admit.bank_write_full;
+    assign bank_full = dut.g_subch[subch].u_subch.u_admit.bank_full;
 
     assign probe.commit[subch] = dut.g_subch[subch].u_subch.u_admit.commit;
     assign probe.entry_available[subch] = dut.g_subch[subch].u_subch.u_admit.entry_available;
@@ -202,10 +200,10 @@ module lmf_tb;
       assign probe.rd_class_ok[subch][port] = class_allowed[rd_heads[port].cls];
       assign probe.rd_rob_room[subch][port] =
           dut.g_subch[subch].u_subch.u_admit.rob_port_room[port];
-      assign probe.rd_bank_ok[subch][port] = !bank_read_full[bank_of(rd_heads[port].dram)];
+      assign probe.rd_bank_ok[subch][port] = !bank_full[bank_of(rd_heads[port].dram)];
       assign probe.wr_head[subch][port] = dut.g_subch[subch].u_subch.u_admit.wr_req_valid[port];
       assign probe.wr_class_ok[subch][port] = class_allowed[wr_heads[port].cls];
-      assign probe.wr_bank_ok[subch][port] = !bank_write_full[bank_of(wr_heads[port].dram)];
+      assign probe.wr_bank_ok[subch][port] = !bank_full[bank_of(wr_heads[port].dram)];
       assign probe.port_eligible[subch][port] =
           dut.g_subch[subch].u_subch.u_admit.port_eligible[port];
     end

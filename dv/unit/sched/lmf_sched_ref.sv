@@ -23,6 +23,7 @@ package lmf_sched_ref_pkg;
     bit         bank_ready[Entries];
     bit         row_hit[Entries];
     bit         qos_urgent[Entries];
+    bit         marked[Entries];
     int         raw_blocked_reads;
     bit         be_open;
     bit         be_cmd_credit;
@@ -184,14 +185,17 @@ package lmf_sched_ref_pkg;
 
       foreach (valid[e]) begin
         bit allowed;
-        if (view_forwarded[e] || urgent[e] || view_cls[e] == ClassCoh) allowed = 1;
+        bit coherent;
+        // An entry that a coherent request waits for is scheduled like one
+        coherent = view_cls[e] == ClassCoh || in.marked[e];
+        if (view_forwarded[e] || urgent[e] || coherent) allowed = 1;
         else if (view_write[e]) allowed = mode == ModeWrite || !read_pending;
         else allowed = mode == ModeRead || !write_pending;
         // Qualify does not wait for write data
         elig_now[e] = ready[e] && allowed;
         elig_with_data[e] = elig_now[e] && data_ready_now(e, view_write[e], in);
         if (urgent[e]) tier_now[e] = TierUrgent;
-        else if (view_cls[e] == ClassCoh) tier_now[e] = TierCoh;
+        else if (coherent) tier_now[e] = TierCoh;
         else if (view_forwarded[e] || in.row_hit[e]) tier_now[e] = TierHit;
         else tier_now[e] = TierRest;
       end

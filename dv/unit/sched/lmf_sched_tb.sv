@@ -23,6 +23,7 @@ module lmf_sched_tb #(
   logic        [PoolEntries-1:0] entry_row_hit;
   logic        [PoolEntries-1:0] entry_last;
   logic        [PoolEntries-1:0] qos_urgent;
+  logic        [PoolEntries-1:0] marked;
   logic        [   EntryWidth:0] raw_blocked_reads;
   logic                          be_open;
   logic                          be_cmd_credit;
@@ -60,6 +61,7 @@ module lmf_sched_tb #(
       .entry_row_hit    (entry_row_hit),
       .entry_last       (entry_last),
       .qos_urgent       (qos_urgent),
+      .marked           (marked),
       .raw_blocked_reads(raw_blocked_reads),
       .be_open          (be_open),
       .be_cmd_credit    (be_cmd_credit),
@@ -145,6 +147,7 @@ module lmf_sched_tb #(
   // Coverage of the random phases
   int                             tier_picks            [      4];
   int                             forward_picks;
+  int                             marked_picks;
   int                             write_picks_total;
   int                             mode_switches;
   int                             credit_stalls;
@@ -210,6 +213,7 @@ module lmf_sched_tb #(
       in.bank_ready[e]    = entry_bank_ready[e];
       in.row_hit[e]       = entry_row_hit[e];
       in.qos_urgent[e]    = qos_urgent[e];
+      in.marked[e]        = marked[e];
     end
     in.raw_blocked_reads = int'(raw_blocked_reads);
     in.be_open           = be_open;
@@ -335,6 +339,7 @@ module lmf_sched_tb #(
     if (traffic_on && seen_pick.valid) begin
       tier_picks[seen_pick.tier]++;
       if (seen_pick.forwarded) forward_picks++;
+      if (seen_pick.tier == TierCoh && model.cls[seen_pick.entry] != ClassCoh) marked_picks++;
       if (seen_pick.write) write_picks_total++;
     end
     if (traffic_on && model.mode != seen_mode) mode_switches++;
@@ -359,6 +364,9 @@ module lmf_sched_tb #(
       if (chance(flip_rate)) entry_bank_ready[e] <= chance(65);
       if (chance(flip_rate)) entry_row_hit[e] <= chance(40);
       if (chance(flip_rate)) qos_urgent[e] <= chance(3);
+      // Mark only entries in the pool, as the hazard unit does
+      if (!in_use[e]) marked[e] <= 1'b0;
+      else if (chance(flip_rate)) marked[e] <= chance(15);
     end
     if (chance(flip_rate)) raw_blocked_reads <= (EntryWidth + 1)'($urandom_range(12));
   endtask
@@ -371,6 +379,7 @@ module lmf_sched_tb #(
     data_complete     <= '1;
     entry_bank_ready  <= '1;
     qos_urgent        <= '0;
+    marked            <= '0;
     raw_blocked_reads <= '0;
   endtask
 
@@ -493,6 +502,7 @@ module lmf_sched_tb #(
   task automatic apply_reset();
     rst_n = 1'b0;
     alloc <= '0;
+    marked <= '0;
     be_open <= 1'b0;
     be_cmd_credit <= 1'b0;
     fwd_credit_return <= 1'b0;
@@ -558,6 +568,9 @@ module lmf_sched_tb #(
     $display(
         "sched_tb: %0d forwarded, %0d writes, %0d mode switches, %0d cycles without a back-end credit, %0d picks from a lower tier",
         forward_picks, write_picks_total, mode_switches, credit_stalls, fallback_total);
+    $display("sched_tb: %0d AXI entries picked from the coherent tier by their mark",
+             marked_picks);
+    if (marked_picks == 0) fail("no marked AXI entry picked from the coherent tier");
     drain_pool(2000);
   endtask
 

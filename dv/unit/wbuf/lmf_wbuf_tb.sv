@@ -9,7 +9,6 @@ module lmf_wbuf_tb #(
   localparam int unsigned NumCycles = 20000;
   localparam int unsigned ResetCycle = NumCycles / 2;
   localparam int unsigned CohWriter = NumSources - 1;
-  localparam int unsigned MaxSkips = NumAxiPorts - 1;
   localparam int unsigned MinBypassHits = 200;
 
   logic                         clk;
@@ -52,27 +51,25 @@ module lmf_wbuf_tb #(
   always #5 clk = ~clk;
 
   // Reference state
-  logic        [           7:0] model_data       [PoolEntries] [StrbWidth];
-  line_mask_t                   model_enable     [PoolEntries];
-  logic                         model_complete   [PoolEntries];
-  logic                         model_allocated  [PoolEntries];
-  int unsigned                  skips            [NumAxiPorts];
+  logic        [7:0] model_data       [PoolEntries] [StrbWidth];
+  line_mask_t        model_enable     [PoolEntries];
+  logic              model_complete   [PoolEntries];
+  logic              model_allocated  [PoolEntries];
 
   // Read expected in the next cycle
-  logic                         expect_read;
-  entry_t                       expect_entry;
-  line_mask_t                   expect_mask;
-  logic        [           7:0] expect_data      [  StrbWidth];
+  logic              expect_read;
+  entry_t            expect_entry;
+  line_mask_t        expect_mask;
+  logic        [7:0] expect_data      [  StrbWidth];
 
-  logic        [NumSources-1:0] accepted;
-  int unsigned                  errors;
-  int unsigned                  beats_written;
-  int unsigned                  bypass_hits;
-  int unsigned                  collisions;
-  logic                         read_forwarded;
-  entry_t                       read_other_entry;
-  int unsigned                  reads_checked;
-  int unsigned                  lines_completed;
+  int unsigned       errors;
+  int unsigned       lines_written;
+  int unsigned       merges_written;
+  int unsigned       bypass_hits;
+  int unsigned       collisions;
+  logic              read_forwarded;
+  entry_t            read_other_entry;
+  int unsigned       reads_checked;
 
   function automatic void fail(string what);
     errors++;
@@ -117,9 +114,6 @@ module lmf_wbuf_tb #(
       model_complete[entry]  = 1'b0;
       model_allocated[entry] = 1'b0;
     end
-    for (int port = 0; port < NumAxiPorts; port++) begin
-      skips[port] = 0;
-    end
     expect_read = 1'b0;
   endfunction
 
@@ -157,109 +151,102 @@ module lmf_wbuf_tb #(
     end
   endtask
 
-  // Offer new beats, an allocation and a read
-  task automatic drive_inputs();
-    for (int writer = 0; writer < NumSources; writer++) begin
-      int unsigned percent;
-      percent = (writer == CohWriter) ? (Cfg.coh_en ? 25 : 0) : 60;
-      if (!wr_valid[writer] && $urandom_range(99) < percent) begin
-        wr_valid[writer] = 1'b1;
-        wr[writer].entry = random_allocated_entry();
-        wr[writer].data  = random_line();
-        wr[writer].strb  = random_strobe();
-        wr[writer].last  = $urandom_range(99) < 35;
-      end
-    end
+  // Name a write in alloc and offer its line from the writer that alloc names
+  function automatic void admit_write(int unsigned writer, entry_t entry, logic merged,
+                                      line_data_t data, line_mask_t strobe);
+    alloc            = '0;
+    alloc.valid      = 1'b1;
+    alloc.entry      = entry;
+    alloc.req.write  = 1'b1;
+    alloc.req.source = source_t'(writer);
+    alloc.merged     = merged;
+    alloc.target     = merged ? entry : '0;
+    wr_valid         = '0;
+    wr_valid[writer] = 1'b1;
+    wr[writer].entry = entry;
+    wr[writer].data  = data;
+    wr[writer].strb  = strobe;
+    wr[writer].last  = 1'b1;
+  endfunction
 
-    alloc = '0;
-    if ($urandom_range(99) < 15) begin
-      alloc.valid     = 1'b1;
-      alloc.entry     = entry_t'($urandom_range(PoolEntries - 1));
-      alloc.req.write = $urandom_range(99) < 80;
-      alloc.merged    = alloc.req.write && $urandom_range(99) < 25;
-      alloc.target    = random_allocated_entry();
+  // Admit at most one request, with the line of a write, and offer a read
+  task automatic drive_inputs();
+    int unsigned percent;
+    int unsigned writer;
+
+    wr_valid = '0;
+    alloc    = '0;
+    percent  = $urandom_range(99);
+    writer   = Cfg.coh_en ? $urandom_range(NumSources - 1) : $urandom_range(NumAxiPorts - 1);
+    if (percent < 40) begin
+      admit_write(writer, entry_t'($urandom_range(PoolEntries - 1)), 1'b0, random_line(),
+                  random_strobe());
+    end else if (percent < 70) begin
+      admit_write(writer, random_allocated_entry(), 1'b1, random_line(), random_strobe());
+    end else if (percent < 80) begin
+      alloc            = '0;
+      alloc.valid      = 1'b1;
+      alloc.entry      = entry_t'($urandom_range(PoolEntries - 1));
+      alloc.req.source = source_t'(writer);
     end
 
     rd_valid = $urandom_range(99) < 70;
     rd_entry = random_allocated_entry();
     read_forwarded = $urandom_range(99) < 30;
     read_other_entry = entry_t'($urandom_range(PoolEntries - 1));
-    if ($urandom_range(99) < 60) begin
-      int unsigned writer;
-      writer = $urandom_range(NumSources - 1);
-      if (wr_valid[writer]) begin
-        rd_entry = wr[writer].entry;
-      end
+    if (|wr_valid && $urandom_range(99) < 50) begin
+      rd_entry = alloc.entry;
     end
   endtask
 
-  // Check the arbitration and apply the coming edge to the reference
+  // Check the write port and apply the coming edge to the reference
   task automatic check_and_apply();
-    int unsigned                   grants;
-    int                            granted;
-    logic        [PoolEntries-1:0] complete_expected;
+    int                     writers;
+    int                     writer;
+    logic [PoolEntries-1:0] complete_expected;
 
-    grants  = 0;
-    granted = -1;
-    for (int writer = 0; writer < NumSources; writer++) begin
-      if (wr_ready[writer] === 1'b1) begin
-        grants++;
-        granted = writer;
-        if (!wr_valid[writer]) begin
-          fail($sformatf("wr_ready[%0d] without wr_valid", writer));
-        end
+    writers = 0;
+    writer  = -1;
+    for (int source = 0; source < NumSources; source++) begin
+      if (wr_valid[source]) begin
+        writers++;
+        writer = source;
       end
     end
-    accepted = wr_ready;
-    if (grants > 1) begin
-      fail("more than one writer granted");
+    if (writers > 1) begin
+      fail("bench offered more than one line");
     end
-    if (|wr_valid && grants == 0) begin
-      fail("no writer granted");
-    end
-    if (Cfg.coh_en && wr_valid[CohWriter] && granted != int'(CohWriter)) begin
-      fail("coherent writer not granted first");
-    end
-    for (int port = 0; port < NumAxiPorts; port++) begin
-      if (wr_valid[port] && granted != port && granted != int'(CohWriter)) begin
-        skips[port]++;
-        if (skips[port] > MaxSkips) begin
-          fail($sformatf("AXI writer %0d passed over %0d times", port, skips[port]));
-        end
-      end else if (granted == port) begin
-        skips[port] = 0;
-      end
+    if (wr_ready !== wr_valid) begin
+      fail($sformatf("wr_ready %b with wr_valid %b", wr_ready, wr_valid));
     end
 
     complete_expected = '0;
-    if (granted >= 0 && wr[granted].last) begin
-      complete_expected[wr[granted].entry] = 1'b1;
+    if (writer >= 0) begin
+      complete_expected[wr[writer].entry] = 1'b1;
     end
     if (complete_now !== complete_expected) begin
       fail($sformatf("complete_now %h, expected %h", complete_now, complete_expected));
     end
 
-    // Clear a new write line, then add the beat
+    // Clear a new write line, then add its line
     if (alloc.valid && alloc.req.write && !alloc.merged) begin
       model_enable[alloc.entry]    = '0;
       model_complete[alloc.entry]  = 1'b0;
       model_allocated[alloc.entry] = 1'b1;
     end
-    if (granted >= 0) begin
-      beats_written++;
+    if (writer >= 0) begin
+      if (alloc.merged) merges_written++;
+      else lines_written++;
       for (int byte_index = 0; byte_index < StrbWidth; byte_index++) begin
-        if (wr[granted].strb[byte_index]) begin
-          model_data[wr[granted].entry][byte_index] = wr[granted].data[byte_index*8+:8];
+        if (wr[writer].strb[byte_index]) begin
+          model_data[wr[writer].entry][byte_index] = wr[writer].data[byte_index*8+:8];
         end
       end
-      model_enable[wr[granted].entry] = model_enable[wr[granted].entry] | wr[granted].strb;
-      if (wr[granted].last) begin
-        model_complete[wr[granted].entry] = 1'b1;
-        lines_completed++;
-      end
-      if (rd_valid && rd_entry == wr[granted].entry) begin
+      model_enable[wr[writer].entry]   = model_enable[wr[writer].entry] | wr[writer].strb;
+      model_complete[wr[writer].entry] = 1'b1;
+      if (rd_valid && rd_entry == wr[writer].entry) begin
         collisions++;
-        if (wr[granted].strb != '0) bypass_hits++;
+        if (wr[writer].strb != '0) bypass_hits++;
       end
     end
 
@@ -299,16 +286,7 @@ module lmf_wbuf_tb #(
     new_data = random_line();
 
     // Give the line known contents
-    alloc = '0;
-    alloc.valid = 1'b1;
-    alloc.entry = entry;
-    alloc.req.write = 1'b1;
-    wr_valid = '0;
-    wr_valid[0] = 1'b1;
-    wr[0].entry = entry;
-    wr[0].data = old_data;
-    wr[0].strb = '1;
-    wr[0].last = 1'b1;
+    admit_write(0, entry, 1'b0, old_data, '1);
     rd_valid = 1'b0;
     #1;
     check_and_apply();
@@ -319,11 +297,8 @@ module lmf_wbuf_tb #(
     // counted at the first edge above
     collisions_before = u_dut.collisions;
 
-    // Read it while the new beat is written
-    alloc = '0;
-    wr[0].data = new_data;
-    wr[0].strb = strobe;
-    wr[0].last = 1'b0;
+    // Read it while a merged line is written
+    admit_write(NumAxiPorts - 1, entry, 1'b1, new_data, strobe);
     rd_valid = 1'b1;
     rd_entry = entry;
     read_forwarded = 1'b0;
@@ -332,6 +307,7 @@ module lmf_wbuf_tb #(
     @(negedge clk);
     register_pick();
     wr_valid = '0;
+    alloc = '0;
     rd_valid = 1'b0;
     #1;
     check_state();
@@ -363,36 +339,35 @@ module lmf_wbuf_tb #(
   endtask
 
   initial begin
-    errors          = 0;
-    beats_written   = 0;
-    bypass_hits     = 0;
-    collisions      = 0;
-    reads_checked   = 0;
-    lines_completed = 0;
-    wr_valid        = '0;
-    wr              = '0;
-    alloc           = '0;
-    rd_valid        = 1'b0;
-    rd_entry        = '0;
-    read_forwarded  = 1'b0;
-    pick            = '0;
+    errors         = 0;
+    lines_written  = 0;
+    merges_written = 0;
+    bypass_hits    = 0;
+    collisions     = 0;
+    reads_checked  = 0;
+    wr_valid       = '0;
+    wr             = '0;
+    alloc          = '0;
+    rd_valid       = 1'b0;
+    rd_entry       = '0;
+    read_forwarded = 1'b0;
+    pick           = '0;
     clear_model();
 
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    // Allocate every line once so that writers have targets
+    // Write every line once so that merges have targets
     for (int entry = 0; entry < PoolEntries; entry++) begin
-      alloc           = '0;
-      alloc.valid     = 1'b1;
-      alloc.entry     = entry_t'(entry);
-      alloc.req.write = 1'b1;
+      admit_write(entry % NumAxiPorts, entry_t'(entry), 1'b0, random_line(), random_strobe());
       #1;
       check_and_apply();
       @(negedge clk);
     end
-    alloc = '0;
+    alloc    = '0;
+    wr_valid = '0;
+    #1;
 
     for (int cycle = 0; cycle < NumCycles; cycle++) begin
       if (cycle == ResetCycle) begin
@@ -407,15 +382,14 @@ module lmf_wbuf_tb #(
         pick  = '0;
         rst_n = 1'b1;
         for (int entry = 0; entry < PoolEntries; entry++) begin
-          alloc           = '0;
-          alloc.valid     = 1'b1;
-          alloc.entry     = entry_t'(entry);
-          alloc.req.write = 1'b1;
+          admit_write(entry % NumAxiPorts, entry_t'(entry), 1'b0, random_line(), random_strobe());
           #1;
           check_and_apply();
           @(negedge clk);
         end
-        alloc = '0;
+        alloc    = '0;
+        wr_valid = '0;
+        #1;
       end
 
       check_state();
@@ -424,14 +398,16 @@ module lmf_wbuf_tb #(
       check_and_apply();
       @(negedge clk);
       register_pick();
-      wr_valid = wr_valid & ~accepted;
+      wr_valid = '0;
+      alloc    = '0;
 
       // Let the read outputs settle on the new pick
       #1;
 
       if (cycle % 5000 == 4999) begin
-        $display("lmf_wbuf_tb: cycle %0d, %0d beats, %0d reads checked, %0d bypass hits",
-                 cycle + 1, beats_written, reads_checked, bypass_hits);
+        $display(
+            "lmf_wbuf_tb: cycle %0d, %0d lines, %0d merges, %0d reads checked, %0d bypass hits",
+            cycle + 1, lines_written, merges_written, reads_checked, bypass_hits);
       end
     end
     check_state();
@@ -451,8 +427,8 @@ module lmf_wbuf_tb #(
     if (bypass_hits < MinBypassHits) begin
       fail($sformatf("only %0d same-cycle read and write hits", bypass_hits));
     end
-    $display("lmf_wbuf_tb: %0d beats, %0d lines completed, %0d reads, %0d bypass hits",
-             beats_written, lines_completed, reads_checked, bypass_hits);
+    $display("lmf_wbuf_tb: %0d lines, %0d merges, %0d reads, %0d bypass hits", lines_written,
+             merges_written, reads_checked, bypass_hits);
     $display("lmf_wbuf_tb: %0d collisions counted by the write buffer", u_dut.collisions);
     if (errors == 0) begin
       $display("lmf_wbuf_tb: PASS");
