@@ -40,7 +40,8 @@ class bank_cap_copy_test extends wr_test_base;
     join
   endtask
 
-  // Fill one bank's write count with writes, then read other rows of the bank
+  // Send writes to one bank whose data waits for reads of other rows of that
+  // bank. The writes wait at the port, so they hold no bank count.
   task copy_pass(lmf_env env, int cap);
     int bank = $urandom_range(NumBanks - 1);
     axi_burst writes[$];

@@ -5,10 +5,9 @@ class bank_cap_race_test extends pick_race_base;
   int offsets = 7;
   int reads_per_port = 3;
   int busy_cycles = 60;
-  int axi_count[NumSubch][NumBanks][2];
+  int axi_count[NumSubch][NumBanks];
   int axi_peak;
   bit axi_entry[NumSubch][PoolEntries];
-  bit entry_write[NumSubch][PoolEntries];
   int entry_bank[NumSubch][PoolEntries];
   bit counting;
   int full_cases;
@@ -26,9 +25,9 @@ class bank_cap_race_test extends pick_race_base;
     end
   endfunction
 
-  // Count the AXI reads and the AXI writes of every bank from the admit and
-  // pick events, since each has its own cap. An entry counts from its admit
-  // event through its pick event, so a pick in the cycle of an admission still
+  // Count the AXI entries of every bank from the admit and pick events, reads
+  // and writes together against one cap. An entry counts from its admit event
+  // through its pick event, so a pick in the cycle of an admission still
   // counts.
   task count_banks(lmf_env env);
     while (counting) begin
@@ -46,25 +45,22 @@ class bank_cap_race_test extends pick_race_base;
           bank = int'(bank_of(dram));
           axi_entry[subch][admit.entry] = 1;
           entry_bank[subch][admit.entry] = bank;
-          entry_write[subch][admit.entry] = admit.write;
-          axi_count[subch][bank][admit.write]++;
-          if (axi_count[subch][bank][admit.write] > axi_peak) begin
-            axi_peak = axi_count[subch][bank][admit.write];
-          end
-          if (axi_count[subch][bank][admit.write] > BankQueueMax) begin
+          axi_count[subch][bank]++;
+          if (axi_count[subch][bank] > axi_peak) axi_peak = axi_count[subch][bank];
+          if (axi_count[subch][bank] > BankQueueMax) begin
             error($sformatf(
-                  "subch %0d bank %0d holds %0d AXI %s, above the cap of %0d",
+                  "subch %0d bank %0d holds %0d AXI entries (the newest a %s), above the cap of %0d",
                   subch,
                   bank,
-                  axi_count[subch][bank][admit.write],
-                  admit.write ? "writes" : "reads",
+                  axi_count[subch][bank],
+                  admit.write ? "write" : "read",
                   BankQueueMax
                   ));
           end
         end
         if (pick.valid === 1'b1 && axi_entry[subch][pick.entry]) begin
           axi_entry[subch][pick.entry] = 0;
-          axi_count[subch][entry_bank[subch][pick.entry]][entry_write[subch][pick.entry]]--;
+          axi_count[subch][entry_bank[subch][pick.entry]]--;
         end
       end
     end

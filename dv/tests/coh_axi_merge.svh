@@ -59,7 +59,8 @@ class coh_axi_merge_test extends pick_race_base;
     if (resp != RespOkay) error($sformatf("%s: probe read RRESP %0d", what, resp));
   endtask
 
-  // Check that no AXI write merged into a coherent write, and the coherent wait
+  // Check that no AXI write merged into a coherent write, which is marked from
+  // its admission, and the coherent wait
   function void check_coherent(longint unsigned since, string what);
     foreach (monitor.admits[i]) begin
       wr_admit_t admit = monitor.admits[i];

@@ -1,7 +1,7 @@
 // Coherent dispatch latency beside a bank saturated by reads and writes
 
 class coh_latency_mixed_test extends coh_latency_test;
-  localparam int MixedBound = 292;
+  localparam int SpecBound = 244;
   localparam int BankQueueMax = 3;
 
   function new();
@@ -38,7 +38,8 @@ class coh_latency_mixed_test extends coh_latency_test;
     int peak[NumSubch];
     super.coh_body(env);
 
-    // AXI entries of the saturated bank, by kind, and the most it held at once
+    // AXI entries of the saturated bank, by kind, and the most it held at once,
+    // which the shared cap keeps at bank_queue_max
     foreach (monitor.admits[i]) begin
       int decoded_subch;
       dram_addr_t dram;
@@ -61,27 +62,28 @@ class coh_latency_mixed_test extends coh_latency_test;
     $display("%s: %0d AXI reads and %0d AXI writes admitted to the saturated bank, at most %0d and %0d AXI entries there at once",
              name, bank_reads, bank_writes, peak[0], peak[1]);
     foreach (peak[subch]) begin
-      if (peak[subch] < 2 * BankQueueMax) begin
+      if (peak[subch] != BankQueueMax) begin
         error($sformatf(
-              "%s: subch %0d: the saturated bank never held %0d AXI reads and writes at once",
+              "%s: subch %0d: the saturated bank held at most %0d AXI reads and writes at once, expected %0d",
               name,
               subch,
-              2 * BankQueueMax
+              peak[subch],
+              BankQueueMax
               ));
       end
     end
-
-    // Against the bound of the interface specification for 8 AXI entries in the bank
-    foreach (home.worst_wait[subch]) if (home.worst_wait[subch] > worst) worst = home.worst_wait[subch];
-    $display("%s: worst coherent wait %0d cycles, specification bound %0d, target %0d", name, worst,
-             MixedBound, WaitLimit);
-    if (worst > MixedBound) begin
+    if (bank_reads == 0 || bank_writes == 0) begin
       error($sformatf(
-            "%s: a coherent request waited %0d cycles, above the specification's bound of %0d",
+            "%s: the saturated bank took %0d AXI reads and %0d AXI writes, expected both",
             name,
-            worst,
-            MixedBound
+            bank_reads,
+            bank_writes
             ));
     end
+
+    // The limit of coh_latency applies; print the bound of the interface specification beside it
+    foreach (home.worst_wait[subch]) if (home.worst_wait[subch] > worst) worst = home.worst_wait[subch];
+    $display("%s: worst coherent wait %0d cycles, specification bound %0d, target %0d", name, worst,
+             SpecBound, WaitLimit);
   endtask
 endclass

@@ -19,6 +19,7 @@ package lmf_tests_pkg;
   `include "lmf_wr_gen.svh"
   `include "wr_random.svh"
   `include "wr_idle_latency.svh"
+  `include "wr_line_rate.svh"
   `include "wr_same_line.svh"
   `include "wr_same_cycle.svh"
   `include "wr_partial_read.svh"
@@ -51,6 +52,7 @@ package lmf_tests_pkg;
   `include "coh_latency.svh"
   `include "coh_latency_mixed.svh"
   `include "coh_latency_writes.svh"
+  `include "coh_mark.svh"
   `include "coh_ack_bound.svh"
   `include "coh_pool_full.svh"
   `include "coh_quiesce.svh"
@@ -80,6 +82,12 @@ package lmf_tests_pkg;
   `include "qos_latency.svh"
   `include "csr_zero_reserve.svh"
   `include "apb_unaligned.svh"
+  `include "lmf_wr_gated.svh"
+  `include "w_withhold.svh"
+  `include "quiesce_copy.svh"
+  `include "quiesce_wait_data.svh"
+  `include "wr_admit_order.svh"
+  `include "wr_decerr_mixed.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -157,6 +165,10 @@ package lmf_tests_pkg;
       end
       "wr_idle_latency": begin
         wr_idle_latency_test test = new();
+        return test;
+      end
+      "wr_line_rate": begin
+        wr_line_rate_test test = new();
         return test;
       end
       "wr_same_line": begin
@@ -389,6 +401,30 @@ package lmf_tests_pkg;
       end
       "release_soak": begin
         release_soak_test test = new();
+        return test;
+      end
+      "w_withhold": begin
+        w_withhold_test test = new();
+        return test;
+      end
+      "quiesce_copy": begin
+        quiesce_copy_test test = new();
+        return test;
+      end
+      "quiesce_wait_data": begin
+        quiesce_wait_data_test test = new();
+        return test;
+      end
+      "wr_admit_order": begin
+        wr_admit_order_test test = new();
+        return test;
+      end
+      "wr_decerr_mixed": begin
+        wr_decerr_mixed_test test = new();
+        return test;
+      end
+      "coh_mark": begin
+        coh_mark_test test = new();
         return test;
       end
       default: return null;

@@ -30,14 +30,16 @@ class quiesce_remap_test extends wr_test_base;
     end
   endtask
 
-  // Set QUIESCE, check that no AR or AW is taken, poll IDLE, reprogram, clear
+  // Set QUIESCE, check that no AW is taken and an AR only while some port
+  // still owes W data, poll IDLE, reprogram, clear
   virtual task remap(lmf_env env, int index);
-    longint unsigned ar_before;
-    longint unsigned aw_before;
+    longint unsigned breaches_before;
+    longint unsigned reads_before;
     int waited;
+    breaches_before = env.quiesce_breaches();
+    reads_before = env.quiesce_reads();
     csr.write(env, CsrCtrl, 32'h1);
-    ar_before = monitor.handshakes_ar;
-    aw_before = monitor.handshakes_aw;
+    if (!env.quiesce) error($sformatf("%s: the bench did not see QUIESCE set", name));
     csr.wait_idle(env, 20000, name, waited);
     if (waited < 0) begin
       csr.write(env, CsrCtrl, 32'h0);
@@ -48,14 +50,15 @@ class quiesce_remap_test extends wr_test_base;
     new_map(env, index);
     new_limits(env);
     csr.check_config(env, "after reprogramming");
-    if (monitor.handshakes_ar != ar_before || monitor.handshakes_aw != aw_before) begin
+    if (env.quiesce_breaches() != breaches_before) begin
       error($sformatf(
-            "%s: %0d AR and %0d AW taken while QUIESCE was set",
+            "%s: %0d AW, or AR while no port owed W data, taken under QUIESCE",
             name,
-            monitor.handshakes_ar - ar_before,
-            monitor.handshakes_aw - aw_before
+            env.quiesce_breaches() - breaches_before
             ));
     end
+    $display("[%0d] %s: remap %0d, %0d AR taken under QUIESCE while W data was owed", env.cycle(),
+             name, index, env.quiesce_reads() - reads_before);
     csr.write(env, CsrCtrl, 32'h0);
     $display("[%0d] %s: remap %0d done, %0d protected writes accepted so far", env.cycle(), name,
              index, csr.accepted);

@@ -10,13 +10,13 @@ class quiesce_wdata_test extends wr_test_base;
 
   // Writes on ports 0 and 1 are accepted with their W data held back, then
   // QUIESCE is set. IDLE must stay low while data is missing, the W beats
-  // must still be taken, no new AR or AW may be accepted, and IDLE must rise
-  // once the writes are answered.
+  // must still be taken, and IDLE must rise once the writes are answered.
+  // Port 2 takes no AW, and its ARs only while ports 0 and 1 owe W data.
   task one_round(lmf_env env, int round);
     int stall = 300 + 100 * round;
     axi_burst held[$];
     longint unsigned ar_before;
-    longint unsigned aw_before;
+    longint unsigned breaches_before;
     longint unsigned b_before[2];
     longint unsigned start;
     int waited;
@@ -33,12 +33,13 @@ class quiesce_wdata_test extends wr_test_base;
       held.push_back(b);
     end
     env.wait_cycles(10);
+    ar_before = env.ar_under_quiesce[2];
+    breaches_before = env.quiesce_breaches();
     csr.write(env, CsrCtrl, 32'h1);
-    ar_before = monitor.handshakes_ar;
-    aw_before = monitor.handshakes_aw;
+    if (!env.quiesce) error($sformatf("%s: the bench did not see QUIESCE set", name));
     start = env.cycle();
 
-    // New bursts wait at the ports while QUIESCE is set
+    // New AWs wait at the port while QUIESCE is set
     for (int i = 0; i < 4; i++) begin
       env.master[2].read(gen.random_read());
       env.master[2].write(gen.random_write());
@@ -67,15 +68,16 @@ class quiesce_wdata_test extends wr_test_base;
       $display("[%0d] %s: round %0d, IDLE %0d cycles after QUIESCE, W held %0d cycles",
                env.cycle(), name, round, env.cycle() - start, stall);
     end
-    if (monitor.handshakes_ar != ar_before || monitor.handshakes_aw != aw_before) begin
+    if (env.quiesce_breaches() != breaches_before) begin
       error($sformatf(
-            "%s: round %0d, %0d AR and %0d AW taken while QUIESCE was set",
+            "%s: round %0d, %0d AW, or AR while no port owed W data, taken under QUIESCE",
             name,
             round,
-            monitor.handshakes_ar - ar_before,
-            monitor.handshakes_aw - aw_before
+            env.quiesce_breaches() - breaches_before
             ));
     end
+    $display("[%0d] %s: round %0d, %0d AR taken on port 2 while W data was owed", env.cycle(), name,
+             round, env.ar_under_quiesce[2] - ar_before);
     csr.write(env, 12'h168, 32'h0000_1004, 4'hf, waited >= 0);
     csr.write(env, CsrCtrl, 32'h0);
     drain(env, 10000, $sformatf("%s round %0d", name, round));
