@@ -39,9 +39,11 @@ that the next rising edge takes. ``rst_n`` falls and rises between clock
 edges, away from the falling edge, because its assertion is asynchronous in
 the block.
 
-Every edge is sampled once, in a fixed order: AR, AW and W handshakes, admit
-and pick events, back-end commands, back-end returns, events and refresh
-levels, then R and B handshakes. Each call that returns non-zero from the model
+Every edge is sampled once, in a fixed order: AR, AW and W handshakes, a CTRL
+write that takes effect at the edge, admit and pick events, back-end commands,
+back-end returns, events and refresh levels, then R and B handshakes. The
+model judges every AR and AW against the QUIESCE bit that the CTRL writes
+set. Each call that returns non-zero from the model
 counts as one error. At the end the bench calls ``lmf_model_final`` and prints
 one line, ``TEST <name> SEED <n> BUILD <b> PASSED`` or ``... FAILED (<count>
 errors)``.
@@ -282,6 +284,10 @@ port) and compares them with the line it expects from the admit events, which
 gives a check that does not depend on the model. Every test drains at the end:
 each burst is answered and each admitted entry is picked.
 
+The gated write driver in ``dv/tests/lmf_wr_gated.svh`` holds W beats until
+the test releases them, or waits for the R data of a read and sends that data,
+as a copy engine does.
+
 =================  ==========================================  ==========================================
 Test               Stimulus                                    Checks and measures
 =================  ==========================================  ==========================================
@@ -358,6 +364,21 @@ qos_latency        QOS_TICK 3 and a LIMIT of 8 ticks for one   With the timer th
                    coherent reads behind the hits, three       timer and never without. In the min build
                    rounds with PRESCALE 0 and LIMIT 1 and      the timer has no effect
                    three without
+w_withhold         Port 0 holds the W data of a write to line  The held write admitted after its last W
+                   L for 5,000 cycles, all of it or its last   beat. Each read of L accepted in the first
+                   beat. Ports 1 and 2 read and write L and    half of the hold answered before the held
+                   six lines near it, every port reads L, and  data arrives, each read of L returning the
+                   the home node keeps up to four reads and    writes admitted ahead of it, the read-back
+                   writes outstanding, a third of them to L    after all of them, and every coherent
+                                                               request dispatched within 256 cycles. The
+                                                               min build runs without the home node
+wr_decerr_mixed    ROW_BITS 0 and column bit 0 moved to line   BRESP DECERR when a line is beyond
+                   bit 33, so that line bit 1 is a row bit     capacity, no such line admitted, B after
+                   and only row zero is within capacity. INCR  the admit event of every line within
+                   bursts of 2 to 4 lines from each offset of  capacity, and a read of each of those
+                   a group of four, so that lines within and   lines issued at B returns the written
+                   beyond capacity share a burst, with W 0 or  bytes
+                   12 cycles late
 =================  ==========================================  ==========================================
 
 The bank timing of ``wr_mode_deadlock`` is 120 cycles busy plus 40 on a row
@@ -414,8 +435,8 @@ cycle and its admission three cycles later.
      - ``bank_queue_max`` of 2, bank busy 60 cycles per command. Port 0
        reads three lines of one bank and port 1 sends three reads (or three
        full writes) to that bank 0 to 6 cycles later
-     - The AXI reads and the AXI writes of each bank, each counted from the
-       admit events through the pick events, never exceed 2, and the bank
+     - The AXI entries of each bank, reads and writes together, counted from
+       the admit events through the pick events, never exceed 2, and the bank
        reaches 2. Reads return the reset contents and writes read back
    * - coh_merge_edge
      - A read of another row busies the bank for 40 cycles. A partial AXI
@@ -429,10 +450,11 @@ cycle and its admission three cycles later.
      - A coherent WriteFull or WritePartial to a line, then 0 to 10 cycles
        later an AXI write to the line (W data 0 to 40 cycles late) and a
        read of the line
-     - No admit event shows an AXI write merged into a coherent write, the
-       read and a read-back return the writes in admission order, every
-       request is answered within 3,000 cycles and every coherent write is
-       dispatched within 256 cycles of its admission. Default build only
+     - No admit event shows an AXI write merged into a coherent write, which
+       is marked from its admission, the read and a read-back return the
+       writes in admission order, every request is answered within 3,000
+       cycles and every coherent write is dispatched within 256 cycles of its
+       admission. Default build only
    * - select_data_complete
      - A full or partial write whose only beat is held 0 to 8 cycles, into
        an idle block, three rounds
@@ -450,6 +472,18 @@ cycle and its admission three cycles later.
      - At a distance of 2 the partial write merges, at 1, 3 and 4 it does
        not. At 3 it is picked 4 or more cycles after the first write. The
        read-back holds both writes
+   * - wr_admit_order
+     - Bank busy 60 cycles per command. A read of another row busies the
+       bank, complete writes wait there as targets (none, coherent or AXI),
+       then a partial coherent write and a partial AXI write go to one line
+       or to two lines, 0 to 3 cycles apart in either order. In the min
+       build ports 0 and 1 send the two writes and port 2 the targets
+     - A write whose line ends in a waiting AXI target merges into it, one
+       whose line ends in a coherent target does not, and the second write
+       of one line in consecutive cycles does not. Every line read back in
+       admission order. Fails unless every outcome (both new, AXI or
+       coherent into AXI, AXI or coherent behind a coherent write) is seen
+       with the two writes admitted in consecutive cycles in each order
 
 Some rows of the cases table need no test of their own. ``wr_same_line``
 covers the merge into a complete write whose merged beat is held back, and
@@ -492,19 +526,21 @@ err_capture            For each kind in turn, with ERR_STATUS        ERR_STATUS,
                        one without a credit; then a second error     ERR_STATUS is cleared
                        of the same kind from another port or
                        subchannel
-quiesce_remap          Random traffic on three ports; twice, set     No AR or AW taken during quiesce, IDLE
-                       QUIESCE, poll IDLE, move the subchannel,      rises, every write accepted; data and
-                       bank and bank-group bits, set hash masks      responses checked under each map
-                       and row width, rewrite the class, limit,
-                       weight and scheduler fields, clear QUIESCE
+quiesce_remap          Random traffic on three ports; twice, set     No AW taken under QUIESCE, and an AR only
+                       QUIESCE, poll IDLE, move the subchannel,      while some port still owes W data
+                       bank and bank-group bits, set hash masks      (counted and printed), IDLE rises, every
+                       and row width, rewrite the class, limit,      write accepted; data and responses
+                       weight and scheduler fields, clear QUIESCE    checked under each map
 quiesce_remap_release  As quiesce_remap, with the limits written     An AR or AW taken within 4 cycles of
                        first and the map selects last, QUIESCE       leaving quiesce, data and responses
                        cleared in the next APB transfer (3 cycles    checked under the new map
                        after the last map write), bursts waiting
                        on every port
 quiesce_wdata          Two writes accepted with W held 300 to 500    IDLE low while data is missing, the held
-                       cycles, QUIESCE set, new bursts queued on     beats taken, no AR or AW taken, IDLE high
-                       port 2                                        after B, then a protected write accepted
+                       cycles, QUIESCE set, new bursts queued on     beats taken, no AW taken and no AR once
+                       port 2                                        no port owes W data (the ARs taken before
+                                                                     are printed), IDLE high after B, then a
+                                                                     protected write accepted
 csr_reset              Registers programmed, traffic running,        The opening read returns the reset value,
                        reset for 1 to 10 cycles with an APB read,    a protected write is refused, every
                        then a protected write, and AR and AW on      register at its reset value, traffic
@@ -525,6 +561,20 @@ apb_unaligned          A read and then a write at 13 offsets that    PSLVERR, ze
                        and unmapped words, each with ERR_STATUS      write, no register changed, irq while
                        clear; two unaligned writes into protected    UNMAPPED is enabled
                        words under quiesce
+quiesce_copy           A copy engine: four AWs of one or two lines   The copy reads accepted under QUIESCE, no
+                       accepted, QUIESCE set, then the four reads    AW accepted under it, no AR accepted after
+                       that bring their data, each write's W data    the last copy W beat (a further AR is
+                       sent once its read has returned. The reads    offered then), IDLE low until every W beat
+                       on the writes' port in even rounds and on     and B, and each destination read back
+                       another port in odd rounds, and a read and a  equal to its source
+                       write offered on the other ports; four
+                       rounds
+quiesce_wait_data      QUIESCE with W data missing: a write with no  IDLE polled back to back reads low until
+                       beat, a four-beat burst without its last      the last held beat is taken and every
+                       beat, a complete write ahead of one without   write answered, then rises within 1,000
+                       data, or one write on each of two ports; the  cycles; the lines read back
+                       data released 200 to 800 cycles later; eight
+                       rounds
 =====================  ============================================  ==========================================
 
 ``csr_errors``, ``err_capture`` and ``err_overflow`` expect the address that
@@ -604,15 +654,16 @@ coh_latency         The AXI load of ``coh_starve``; the home     Wait of every c
                     20,000 cycles
                                                                  saturated bank and on the others is
                                                                  printed with the count above 256
-coh_latency_writes  The load of ``coh_latency``, and each port   As ``coh_latency``. The bound of the
-                    also keeps eight single-line full writes     interface specification for a bank that
-                    queued to the saturated row, so the bank     holds AXI reads and writes is 292 cycles,
-                    holds AXI reads and writes                   so a wait above 256 cycles can occur
-coh_latency_mixed   As coh_latency, but the AXI ports send       As coh_latency, and also fails above the
-                    single-line reads and full-line writes in    specification's bound of 292 cycles for 6
-                    turn to the open row of the saturated bank   AXI entries in the bank, or when the bank
-                                                                 never held 3 AXI reads and 3 AXI writes at
-                                                                 once
+coh_latency_writes  The load of ``coh_latency``, and each port   As ``coh_latency``. The interface
+                    also keeps eight single-line full writes     specification bounds the wait at 244
+                    queued to the saturated row, so the bank     cycles whether the bank holds AXI reads,
+                    holds AXI reads and writes                   writes or both
+coh_latency_mixed   As coh_latency, but the AXI ports send       As coh_latency, and also fails when the
+                    single-line reads and full-line writes in    saturated bank at its fullest held other
+                    turn to the open row of the saturated bank   than 3 AXI entries, reads and writes
+                                                                 together, or took no AXI read or no AXI
+                                                                 write. The specification's bound of 244
+                                                                 cycles is printed beside the worst wait
 coh_ack_bound       For 10,000 cycles the home node sends a      Every cycle in which a WriteAck is owed
                     request every cycle: ReadLines with 5%       (from its admit event, or from the cycle
                     WriteFulls and 1% WriteFulls beyond          after arrival beyond capacity) followed by
@@ -676,6 +727,16 @@ coh_tag_reuse       Rank 0 of subchannel 0 in refresh for 12     Every response 
                     line; ReadLines to subchannel 1 keep         reused before their dispatch, and at least
                     ReadData on the response channel             one dispatch in the cycle of the reused
                                                                  tag's WriteAck
+coh_mark            The load of ``coh_latency`` for 30,000       As ``coh_latency``, and each C waits at
+                    cycles, port 2 keeping 8 reads in flight.    most 256 cycles. An AXI entry ahead of C
+                    In turn: an AXI read, or a partial AXI       and picked 5 or more cycles after C's
+                    write, to a row miss of the saturated bank,  admission comes from the urgent or
+                    then a coherent ReadLine C to its line once  coherent tier, and no read forwards from,
+                    it is admitted, with three other coherent    nor write merges into, a coherent write.
+                    reads on the bank; or a coherent WriteFull   The worst wait of C per kind is printed.
+                    C to a rank that has just begun a refresh,   Fails with fewer than 3 episodes of each
+                    followed by four AXI reads and four partial  kind that meet C while it waits
+                    AXI writes of its line
 ==================  ===========================================  ==========================================
 
 ``coh_starve`` and ``coh_latency`` set a refresh period of 1,400 cycles and a
@@ -692,6 +753,9 @@ writes are still in the pool while the 48 passing writes are answered.
 ``coh_tag_reuse`` sweeps the refresh length so that the held write is dispatched
 in the cycle in which the credit unit sees the WriteAck of the write that
 reused its tag, which the passing write's earlier dispatch makes the hard case.
+
+The suite runs ``coh_latency``, ``coh_latency_writes`` and
+``coh_latency_mixed`` on seeds 1 to 10 and ``coh_mark`` on seeds 1 to 5.
 
 Each coherent test also prints the credit account of each subchannel and the
 worst arrival-to-admission, admission-to-dispatch and arrival-to-response

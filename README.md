@@ -27,32 +27,34 @@ burst per cycle.
         DRAM command back end (outside the block)
 ```
 
-## Release 1.0
+## Release 1.0 and later changes
 
-This is release 1.0 of the block. It has every feature of the table below,
-in the builds (`lmf_top` and `lmf_top_min`) that the table names, and no known
-data corruption or hang. The release was checked with every target of the
-Measured results table: lint, the suite and the unit benches, elaboration,
-coverage, formal proofs and mutants in CI, and synthesis, the unit-by-unit
-layout at full size, the equivalence of every routed unit netlist and the
-gate-level runs outside it. The targets that it misses, and the limits of
-its checks, are in Known issues.
+Release 1.0 of the block has every feature of the table below, in the builds
+(`lmf_top` and `lmf_top_min`) that the table names, and no known data
+corruption or hang. Since the release, each port's read queues are 32 lines
+deep, AXI writes are admitted only with their line's data, AXI reads and
+writes share one cap per bank, and the entries a coherent request waits for
+are scheduled with it. Every change was checked with lint, the suite and the
+unit benches, elaboration, coverage, formal proofs and mutants in CI, and
+with the layout of the units it changed outside CI. The targets that the
+block misses, and the limits of its checks, are in Known issues.
 
 ## Features
 
 | Feature | Build |
 | --- | --- |
-| AXI4 slaves: INCR, WRAP, narrow bursts with strobes masked to the beat's lanes, 64 reads and 64 writes outstanding, 32-line read queues per subchannel, posted writes, per-ID order, error responses | both |
+| AXI4 slaves: INCR, WRAP, narrow bursts with strobes masked to the beat's lanes, 64 reads and 64 writes outstanding, 32-line read queues per subchannel, write lines collected in two line buffers and admitted with their data, posted writes, per-ID order, error responses | both |
 | Address map with programmable bit selects, XOR bank hashing and capacity check | both |
-| Admission with four classes, reserves and dynamic thresholds (alpha 1/8 to 8) checked from registered counts, per-port ROB reserves with a shared part and caps, per-bank caps on AXI reads and on AXI writes | both |
+| Admission with four classes, reserves and dynamic thresholds (alpha 1/8 to 8) checked from registered counts, per-port ROB reserves with a shared part and caps, one per-bank cap on AXI reads and writes together | both |
 | Hazard CAM: same-line chains, merging of writes, order tokens for non-modifiable requests | both |
+| Coherent marks: the entries a coherent request waits for on its line are scheduled in the coherent tier and take no merge or forward | default |
 | Read forwarding from a complete pending write | default |
-| Write buffer with byte enables and its own same-cycle bypass | both |
+| Write buffer with byte enables, one admitted line written per cycle, and its own same-cycle bypass | both |
 | Age-matrix scheduler: qualify, tier and select stages that read only registers, a registered pick for every other unit, read/write modes, starvation and wait counters | both |
 | 128-line ROB with two-copy banks, per-port order rings freed out of order, and forward buffers | both |
 | Coherent port: credits returned per request, quiesce handshake, ReadLine, WriteFull, WritePartial, a bounded WriteAck wait | default |
 | QoS: token buckets, weighted shares across both subchannels, latency timers | default |
-| APB4 registers, quiesce and IDLE, refusal of illegal settings, error status with the address of every error kind and an overflow flag, interrupt | both |
+| APB4 registers, quiesce and IDLE (AR still taken while an accepted write owes W data), refusal of illegal settings, error status with the address of every error kind and an overflow flag, interrupt | both |
 
 The C register header is `include/lmf_regs.h`.
 
@@ -98,16 +100,19 @@ unless stated.
 | Idle latency, AR to dispatch | at most 6 cycles | 6 cycles | `make test TEST=idle_latency` |
 | Idle latency, AW with data to dispatch | at most 6 cycles | 6 cycles | `make test TEST=wr_idle_latency` |
 | Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.975 or more on both subchannels on seeds 1 to 20 of each build (seed 17: 0.975; seeds 5 and 6: 0.978 default, 0.979 min); under Verilator seed 9 misses with 0.968 and 0.969, see Known issues | `make test TEST=dispatch_rate SEED=n` |
-| Coherent wait, admission to dispatch, AXI ports saturating one bank with row hits | at most 256 cycles | 217 to 225 cycles on seeds 1 to 5, with 4 of the 16 coherent reads per subchannel on the saturated bank; 408 cycles with all 16 there (`coh_starve`, see Known issues) | `make test TEST=coh_latency SEED=n` |
-| Coherent wait, AXI ports saturating one bank with row-hit reads and writes | at most 256 cycles (the specification's bound for this case is 292) | 245 to 248 cycles (`coh_latency_writes`, seeds 1 to 3) and 245 to 255 cycles (`coh_latency_mixed`, seeds 1 to 5); see Known issues | `make test TEST=coh_latency_writes SEED=n` |
+| Coherent wait, admission to dispatch, AXI ports saturating one bank with row hits | at most 256 cycles (the specification's bound is 244) | 217 to 227 cycles on seeds 1 to 10, with 4 of the 16 coherent reads per subchannel on the saturated bank; 408 cycles with all 16 there (`coh_starve`, see Known issues) | `make test TEST=coh_latency SEED=n` |
+| Coherent wait, AXI ports saturating one bank with row-hit writes, or reads and writes | at most 256 cycles | 214 to 227 cycles (`coh_latency_writes`, seeds 1 to 10) and 217 to 227 cycles (`coh_latency_mixed`, seeds 1 to 10) | `make test TEST=coh_latency_mixed SEED=n` |
+| Coherent wait with AXI entries ahead on the coherent request's line, and beside a stream of AXI reads and partial writes to a coherent write's line | at most 256 cycles | 215 to 224 cycles (`coh_mark`, seeds 1 to 5) | `make test TEST=coh_mark SEED=n` |
+| Coherent wait while an AXI master holds back a write's W data for 5,000 cycles | at most 256 cycles | 225 to 249 cycles (`w_withhold`, seeds 1 to 3, where the home node also reads and writes the held line) | `make test TEST=w_withhold SEED=n` |
+| Write lines admitted, one port, full-width INCR bursts | one line per cycle | 0.998 (default), 1.000 (min) over 800 lines | `make test TEST=wr_line_rate` |
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
 | Row hits against greedy FR-FCFS | at least 90% | 92.5% (both builds) | `make test TEST=row_hits` |
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.990 lines per cycle | `make unit` |
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.3% of branches, 61 of 61 cover points; min: 99.9%, 96.2%, 55 of 61 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 30 mutants: 25 killed, 3 proved equivalent, 2 waived (see Known issues) | `make mutants` |
-| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+15 ps default, +101 ps min, with the 32-line read queues); the netlist before repair misses by 227.1 ps (default) and 353.4 ps (min) in admission's ROB line rule and write head into the hazard CAM, see Known issues | `make synth` |
-| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC +147.1 ps (subchannel) and +54.2 ps (min subchannel), worst hold slack at BC +26.1 ps | `make pnr`, `make pnr BUILD=min` |
+| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+90 ps default, +69 ps min); the netlist before repair misses by 281.4 ps (default) and 163.2 ps (min) in the subchannel, see Known issues | `make synth` |
+| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC +61.6 ps (subchannel) and +54.2 ps (min subchannel), worst hold slack at BC +25.7 ps; the default build's port and subchannel were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed | `make gate` |
 
@@ -142,21 +147,13 @@ completes.
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
   plus one refresh is about 360 cycles, so no scheduler meets the bound there.
-- The worst-case coherent wait of the interface specification (Scheduling,
-  Coherent wait) is 244 cycles when the saturated bank holds AXI reads or AXI
-  writes, but 292 cycles when it holds both, because reads and writes are
-  capped apart. Only a bank cap of 1 would bring that case under 256 cycles,
-  and it misses the row-hit and dispatch targets. The suite's runs of the case
-  measure 245 to 255 cycles. The bound also assumes that no AXI write to the
-  coherent request's line is waiting for its W data: a coherent request
-  behind such a write waits as long as the AXI master withholds the data.
+- AXI reads have no latency bound in the specification. In `w_withhold`,
+  reads of the line that the home node and the three ports keep busy take up
+  to 1,823 cycles under saturating traffic, with or without the held W data,
+  while every coherent request meets 256 cycles.
 - The written netlist of the whole design misses 2.78 ns before layout repair
-  by 227.1 ps (default) and 353.4 ps (min) with the 32-line read queues (it
-  was 281.4 and 163.2 ps in release 1.0), from the port's write queue head and
-  the ROB line rule of admission into the hazard CAM (`syn/README.rst`, What
-  still fails in the netlist, describes the release figures). The deeper read
-  queues add 7.6% of area (87,924 um2 default) and no read-side path near the
-  clock. The port and subchannel were not laid out again for this change.
+  by 281.4 ps (default) and 163.2 ps (min), in the ROB line rule of admission
+  and the select stage (`syn/README.rst`, What still fails in the netlist).
   The routed layout of every unit meets the clock at both corners, so the
   miss is listed for the record: the two attempts at it (the registered pick,
   then the ROB ring, address map and row-hit changes) leave the ROB line rule
