@@ -727,6 +727,18 @@ coh_tag_reuse       Rank 0 of subchannel 0 in refresh for 12     Every response 
                     line; ReadLines to subchannel 1 keep         reused before their dispatch, and at least
                     ReadData on the response channel             one dispatch in the cycle of the reused
                                                                  tag's WriteAck
+coh_credit_full     Reserves set to 16 coherent, 1 real-time     Every request answered once. No grant of
+                    and 47 best-effort. A WriteFull to rank 1    subchannel 0 ahead of the credits due by
+                    of subchannel 0, held there by a refresh,    the credit rule in any cycle, and at the
+                    takes entry 0. Fourteen WriteFulls and a     end exactly the 16 at opening plus those
+                    ReadLine to rank 0 and 48 AXI reads fill     due. Every credit back after each round.
+                    the pool. Rank 1 leaves refresh 60 cycles    Fails unless in every round the first
+                    before rank 0, and the last WriteFull,       write took entry 0 and the last one
+                    sent on the first one's credit, refills      filled the pool in entry 0 and was
+                    entry 0 and is dispatched at once, while     dispatched before its WriteAck
+                    ReadData of subchannel 1, released from
+                    refresh at the same time, holds back its
+                    WriteAck. Four rounds
 coh_mark            The load of ``coh_latency`` for 30,000       As ``coh_latency``, and each C waits at
                     cycles, port 2 keeping 8 reads in flight.    most 256 cycles. An AXI entry ahead of C
                     In turn: an AXI read, or a partial AXI       and picked 5 or more cycles after C's
@@ -753,6 +765,9 @@ writes are still in the pool while the 48 passing writes are answered.
 ``coh_tag_reuse`` sweeps the refresh length so that the held write is dispatched
 in the cycle in which the credit unit sees the WriteAck of the write that
 reused its tag, which the passing write's earlier dispatch makes the hard case.
+``coh_credit_full`` dispatches a write before its WriteAck after the write has
+filled the pool in entry 0, the entry that admission presents while none is
+free, so the credit unit must still hold the tag that the write brought.
 
 The suite runs ``coh_latency``, ``coh_latency_writes`` and
 ``coh_latency_mixed`` on seeds 1 to 10 and ``coh_mark`` on seeds 1 to 5.

@@ -62,6 +62,7 @@ package lmf_tests_pkg;
   `include "coh_ack_gaps.svh"
   `include "coh_credit_exact.svh"
   `include "coh_tag_reuse.svh"
+  `include "coh_credit_full.svh"
   `include "coh_err_quiesce.svh"
   `include "coh_absent.svh"
   `include "bw_share.svh"
@@ -333,6 +334,10 @@ package lmf_tests_pkg;
       end
       "coh_tag_reuse": begin
         coh_tag_reuse_test test = new();
+        return test;
+      end
+      "coh_credit_full": begin
+        coh_credit_full_test test = new();
         return test;
       end
       "coh_err_quiesce": begin
