@@ -1166,7 +1166,8 @@ logic and 15 in data paths. As the RTL changed, the lines of M24, M26 and M29,
 then those of M02 and M04, and then that of M03 were gone. Their rows were
 dropped with ``draw.sh prune``, and the table was topped up with
 ``draw.sh add 2`` (M31 to M33), ``draw.sh add 3`` (M34 and M35) and
-``draw.sh add 4`` (M36).
+``draw.sh add 4`` (M36). The lines of M05 and M22 went later, and
+``draw.sh add 5`` drew M37 and M38.
 
 Run it with ``make mutants OUT=build JOBS=2``. It first checks that every
 row's test passes unmutated, then prints one line per mutant and a summary,
@@ -1177,18 +1178,19 @@ table begins with "Equivalent" is proved equivalent on its unit with
 rows may be waived without a proof (reason "Waived"). In the CI run on an
 idle 8-core machine (8 jobs) the mutants took about 4 minutes.
 
-Four tests were added for mutants that the suite missed: ``dt_reach`` (the
+Five tests were added for mutants that the suite missed: ``dt_reach`` (the
 best-effort class must fill up to the bound of the class rule),
 ``coh_stray_return`` (a credit returned that the home node does not hold must
 not be granted again), ``wr_watermark`` (no write goes in read mode while reads
 are pending, and write mode starts at WRITE_HIGH and holds until WRITE_LOW)
-and ``coh_absent`` (the min build drives every coherent output to zero).
+``coh_absent`` (the min build drives every coherent output to zero) and
+``coh_credit_full`` (a coherent write in entry 0 of a full pool, dispatched
+before its WriteAck, keeps its own tag for the credit rule).
 
 ====  ==================  =======  ================  ============================  ========
 Id    Unit                Class    Operator          Test                          Result
 ====  ==================  =======  ================  ============================  ========
 M01   lmf_axi_wr          control  inc_to_dec        quiesce_wdata 1 default       killed
-M05   lmf_sched_qualify   control  lt_to_le          wr_random 1 default           equivalent
 M06   lmf_coh_credit      control  fill_zero_to_one  coh_stray_return 1 default    killed
 M07   lmf_rob_bank        control  fill_zero_to_one  rd_random 3 min               waived
 M08   lmf_hazard          control  fill_zero_to_one  wr_idle_latency 1 default     killed
@@ -1205,7 +1207,6 @@ M18   lmf_sched_mode      data     ge_to_gt          wr_watermark 1 default     
 M19   lmf_ram_1r1w        data     bitor_to_and      rd_random 1 default           equivalent
 M20   lmf_addr_map        data     fill_zero_to_one  rd_random 1 default           killed
 M21   lmf_csr             data     fill_zero_to_one  csr_errors 1 default          killed
-M22   lmf_rob_ring        data     fill_zero_to_one  rd_random 1 default           equivalent
 M23   lmf_axi_split       data     drop_not          idle_latency 1 default        killed
 M25   lmf_rob_arb         data     one_to_zero       rd_smoke 1 default            killed
 M27   lmf_axi_split       data     bitand_to_or      rd_random 1 default           killed
@@ -1217,17 +1218,16 @@ M33   lmf_top             data     fill_zero_to_one  coh_absent 2 min           
 M34   lmf_sched_mode      control  eq_to_ne          wr_watermark 1 default        killed
 M35   lmf_csr             control  and_to_or         csr_regs 1 default            killed
 M36   lmf_csr_err         control  lt_to_le          csr_errors 1 default          equivalent
+M37   lmf_coh_credit      control  and_to_or         coh_credit_full 1 default     killed
+M38   lmf_admit           data     add_to_sub        wr_random 1 default           killed
 ====  ==================  =======  ================  ============================  ========
 
-23 mutants are killed, five are proved equivalent and two are waived. The
+25 mutants are killed, three are proved equivalent and two are waived. The
 equivalent ones:
 
 - M19 changes the flop branch of ``lmf_ram_1r1w``, which is built only for a
   size that does not map to the 64 x 64 macros. Every instance maps to macros.
-- M22 changes the initial value of ``lowest_upper`` in ``first_from`` of
-  ``lmf_rob_ring``. That value is returned only when a bit of ``upper`` is
-  set, and the loop then overwrites it.
-- M05 and M36 extend a loop one entry past the end of a vector. The extra
+- M36 extends a loop one entry past the end of a vector. The extra
   iteration reads or writes out of range and has no effect.
 - M32 resets the APB write-data register to ones. The register is loaded in
   the setup phase of every transfer before any use.
