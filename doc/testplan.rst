@@ -1129,15 +1129,15 @@ dispatch_rate, min build   0.969 (seed 9)
 Results
 ~~~~~~~
 
-``make coverage`` in the CI run of this repository (``.ci/run``) gave the
-figures below. Every suite line passed under Verilator except those listed
-above and the suite's known issue ``coh_starve`` seed 11.
+``make coverage OUT=build JOBS=3`` on the design with writes admitted with
+their data gave the figures below. Every suite line passed under Verilator
+except those listed above and the suite's known issue ``coh_starve`` seed 11.
 
 =======  =====================  ===================  ============
 Build    Lines                  Branches             Cover points
 =======  =====================  ===================  ============
-default  1305 of 1305 (100.0%)  584 of 588 (99.3%)   61 of 61
-min      1106 of 1107 (99.9%)   475 of 494 (96.2%)   55 of 61
+default  1291 of 1291 (100.0%)  595 of 600 (99.2%)   61 of 61
+min      1083 of 1084 (99.9%)   482 of 500 (96.4%)   55 of 61
 =======  =====================  ===================  ============
 
 The six points that the min build misses are the coherent bins and the

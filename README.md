@@ -108,7 +108,7 @@ unless stated.
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
 | Row hits against greedy FR-FCFS | at least 90% | 92.5% (both builds) | `make test TEST=row_hits` |
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.990 lines per cycle | `make unit` |
-| Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.3% of branches, 61 of 61 cover points; min: 99.9%, 96.2%, 55 of 61 (the 6 coherent points cannot occur) | `make coverage` |
+| Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 61 of 61 cover points; min: 99.9%, 96.4%, 55 of 61 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 30 mutants: 25 killed, 3 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+91 ps default, +108 ps min); the netlist before repair misses by 163.6 ps (default) and 295.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
