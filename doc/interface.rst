@@ -41,7 +41,7 @@ A reset clears every request in flight, including posted writes that have not
 been dispatched. Their data is lost. While reset is asserted, and until the
 block opens, no port accepts a transfer: AWREADY, WREADY, ARREADY and PREADY
 are low and no coherent credit is granted. Outputs are inactive in reset
-(every valid low, ``irq`` low).
+(every valid low, ``irq`` low, ``be_set_idle`` low).
 
 After reset the block does not know what the back end still holds, so it
 waits for the back end. For each subchannel it ignores ``be_ret_valid`` and
@@ -51,6 +51,18 @@ subchannel and acts on returns and credit pulses. The AXI ports and the APB
 port open once both subchannels are open, and the coherent port then grants
 its credits. The back end must drop or finish every command of the block
 before it raises ``be_idle``, and must raise it within a bounded time.
+
+The refresh levels from the back end (``be_refresh_busy``,
+``be_set_refresh_due`` and ``be_set_refresh_busy``) belong to the back end,
+which keeps them through a reset of the block. In reset the block takes every
+level as low, and it registers them at every edge from the first edge after
+it leaves reset, so they act from the second cycle after it. No command can
+reach the back end that early, because the ports are still closed, so a
+refresh that runs across a reset of the block needs nothing of the back end.
+SCH_BANK.REFRESH_AWARE is clear after reset, so due levels change nothing
+until firmware sets it. ``be_set_idle`` is low in reset and in the first cycle
+after it, and high for every set from the second cycle until the first lookup
+to the set, because the pool is empty.
 
 The home node must be reset with the block, from the same reset, because it
 cannot tell a reset of the block from a quiet period at the coherent port. On
@@ -137,7 +149,21 @@ per subchannel.
    * - ``be_refresh_busy``
      - in
      - 2 x 2 bits
-     - Per subchannel and rank, high while the rank is in refresh
+     - Per subchannel and rank, high while the rank is in all-bank refresh
+   * - ``be_set_refresh_due``
+     - in
+     - 2 x 8 bits
+     - Per subchannel and bank set, high while a same-bank refresh of the set
+       is owed
+   * - ``be_set_refresh_busy``
+     - in
+     - 2 x 8 bits
+     - Per subchannel and bank set, high while the set is in same-bank refresh
+   * - ``be_set_idle``
+     - out
+     - 2 x 8 bits
+     - Per subchannel and bank set, high while the block has nothing it could
+       still send to the set (see Back-end interface)
    * - ``be_idle``
      - in
      - 2 bits
@@ -276,6 +302,12 @@ Each bank-group bit and bank bit is XORed with the parity of (row AND its
 18-bit hash mask). The subchannel bit is never hashed, so the home node can
 compute it. The bank index used by the scheduler is {rank, bank group, bank}
 after hashing.
+
+A bank set is the unit of a same-bank refresh: one rank and one value of the
+two bank bits, with the 8 banks that share them, one in each bank group. Set
+s = rank x 4 + bank, after hashing, so each subchannel has 8 sets, and bit s
+of ``be_set_refresh_due``, ``be_set_refresh_busy`` and ``be_set_idle`` belongs
+to set s of its subchannel.
 
 The reset map is:
 
@@ -494,14 +526,16 @@ Scheduling
 Each subchannel picks at most one entry per cycle and sends a picked entry's
 command to the back end. Picks pass three stages: qualify, tier and select.
 
-An entry is eligible when its predecessor on the same line has been picked, its
-non-modifiable order predecessor (if any) has been picked, its data and the data
-of every write merged into it have been written into the write buffer (writes), it is not pinned by a forwarded read, its bank is ready, and the mode
-allows it. A bank is ready when the back end's last event for it has counted
-down its busy cycles, its rank is not refresh-busy, and the subchannel has not
-picked the bank in the last ``bank_gap`` cycles. The busy cycles count down
-in every cycle, during a refresh too, because an event's busy time already
-includes what is left of a refresh it overlaps.
+An entry is eligible when its predecessor on the same line has been picked,
+its non-modifiable order predecessor (if any) has been picked, its data and
+the data of every write merged into it have been written into the write buffer
+(writes), it is not pinned by a forwarded read, its bank is ready, the mode
+allows it, and it is not held by a due refresh (below). A bank is ready when
+the back end's last event for it has counted down its busy cycles, neither its
+rank nor its set is refresh-busy, and the subchannel has not picked the bank
+in the last ``bank_gap`` cycles. The busy cycles count down in every cycle,
+during a refresh too, because an event's busy time already includes what is
+left of a refresh it overlaps.
 
 Tiers, highest first: urgent, coherent, row hit, rest. The pick is the oldest
 eligible entry (in admission order) of the highest non-empty tier. A forwarded
@@ -527,20 +561,53 @@ no read is pending and a write is, or when a write has waited ``mode_timeout``
 cycles. It ends after at least ``min_batch`` write picks once pending writes
 fall to ``write_low``, when no write can be picked and a read is pending, or
 when a read has waited ``mode_timeout`` cycles. Writes that cannot be picked
-(data incomplete, blocked or pinned) count neither toward starting write mode
-nor toward keeping it.
+(data incomplete, blocked, pinned or held by a due refresh) count neither
+toward starting write mode nor toward keeping it, and a held read does not
+count as a pending read.
 
 Urgency. When a pick goes to bank b, every older entry of bank b counts one
 bypass. At ``starve_threshold`` bypasses an entry turns urgent, and while an
 urgent entry of bank b could be picked, non-urgent row hits of bank b are not.
 Every entry also counts the cycles it waits while eligible, and turns urgent
-at ``wait_limit``, whatever banks the other picks use. QoS latency timers also
-make an entry urgent. A starvation-urgent write refuses new merges and
-forwards.
+at ``wait_limit``, whatever banks the other picks use. An entry held by a due
+refresh counts the cycles in which it would be eligible if it were not held.
+QoS latency timers also make an entry urgent. A starvation-urgent write
+refuses new merges and forwards.
 
 The picked command is sent with ``urgent`` set when the pick came from the
 urgent tier, and ``last_to_bank`` set when no other entry of the subchannel
 waits for that bank.
+
+Due refreshes (both builds). A same-bank refresh needs every bank of its set
+closed. While REFRESH_AWARE (register SCH_BANK) is set, the block keeps back
+the work of a set whose refresh is due, apart from the row hits it admitted
+before and the entries that must not wait, so that the set runs empty and the
+back end can refresh it early. An entry is held in cycle c when all of the
+following hold:
+
+- REFRESH_AWARE is set, and ``be_set_refresh_due`` of the entry's set was high
+  in cycle c - 1.
+- The entry is not urgent, not a coherent request, not marked and not a
+  forwarded read.
+- The entry is not a row hit (its row is not the open row of its bank, as for
+  the row-hit tier), or it was admitted while the set was due.
+
+For the hold of cycle c, an entry was admitted while the set was due when
+``be_set_refresh_due`` of its set was high in every cycle from the cycle of
+its lookup (the cycle before its admit event) to cycle c - 1. When the level
+falls, no entry of the set counts as admitted while due any more. A stream of
+new row hits therefore cannot keep a due set open, while the row hits
+admitted before it turned due still go.
+
+A held entry is not eligible, and the tiers are otherwise unchanged. The hold
+acts at qualify, so an entry held in cycle c has no pick event in cycle c + 3,
+and entries that the due level holds can still reach the back end in the
+first four cycles of the level. A held entry keeps counting its bypasses and
+its wait (Urgency), so it turns urgent after at most ``wait_limit`` counted
+cycles and is then picked like any urgent entry. Urgent entries, coherent
+requests and marked entries are never held, so the starvation bound and the
+coherent wait bound below still hold. With REFRESH_AWARE clear no entry is
+held, and ``be_set_refresh_due`` changes nothing in the pick.
 
 Coherent wait
 ~~~~~~~~~~~~~
@@ -551,9 +618,13 @@ following hold in its subchannel:
 - At most Q = 4 coherent requests wait for any one bank.
 - No entry that the request waits for through its line waits on a
   non-modifiable order predecessor of another bank.
-- At most one refresh of the bank's rank overlaps the wait. This holds when
-  the refresh period is at least 256 + t_RFC cycles, as it is for DDR5 at
-  360 MHz (about 1,400 cycles).
+- The refreshes that overlap the wait are either at most one all-bank
+  refresh of the bank's rank, or at most two same-bank refreshes of the
+  bank's set. The first holds when the all-bank refresh period is at least
+  256 + t_RFC cycles, as it is for DDR5 at 360 MHz (about 1,400 cycles). The
+  second holds when the back end starts the third of any three consecutive
+  refreshes of one set at least 256 + t_RFCsb = 303 cycles after the first,
+  so that it never issues three refreshes of a set back to back.
 - ``bank_queue_max`` is at most 3, ``wait_limit`` is at least 256 and the QoS
   latency limits are off (all three hold at reset).
 
@@ -566,8 +637,9 @@ a request C to the saturated bank b, with the bank timing of the test plan's
 back-end model. There, a command holds its bank against the next pick for
 t_miss = 16 cycles on a row miss (the busy time of 4 cycles, the row-miss time
 of 8, and 4 cycles from the pick through the command and the bank event until
-the bank counter is clear). A refresh holds the rank for t_RFC = 120 cycles,
-and a command picked just before it starts when it ends.
+the bank counter is clear). An all-bank refresh holds the rank for t_RFC =
+120 cycles, and a same-bank refresh holds the set for t_RFCsb = 47 cycles
+(about 130 ns). A command picked just before a refresh starts when it ends.
 
 Only these entries of bank b can be picked before C:
 
@@ -582,23 +654,24 @@ Only these entries of bank b can be picked before C:
   picked ahead of C in the coherent tier rather than waiting for urgency.
 
 C and the entries it waits for are marked, so no later request can pin them
-with a forward or hold them with a merge.
+with a forward or hold them with a merge. A due refresh holds none of them,
+and none of the entries above, because each is urgent, coherent or marked.
 
 Non-urgent, unmarked AXI entries never go ahead of C, because the coherent
 tier is above the row-hit and rest tiers and C is eligible whenever its bank
 is ready and the entries of its line ahead of it have been picked. An AXI
 entry admitted after C can go ahead of C only by turning urgent, and it
-cannot do so in time. It would need ``wait_limit`` cycles of waiting while
-eligible, or ``starve_threshold`` bypasses by picks of younger entries of its
-bank, and every entry picked from the bank before C is older than C. It is
-never marked on C's account, because it is not ahead of C on C's line.
+cannot do so in time. It would need ``wait_limit`` counted cycles of waiting,
+or ``starve_threshold`` bypasses by picks of younger entries of its bank, and
+every entry picked from the bank before C is older than C. It is never marked
+on C's account, because it is not ahead of C on C's line.
 
 Every command ahead of C is counted as a row miss. The coherent requests to
 other rows can be picked between the AXI entries in any order, the AXI entries
 can use several rows, and a refresh closes the open row, because DDR5 refreshes
-a rank with all its banks precharged. Note that the test plan's back-end model
-keeps the row open through a refresh, so the command after it can be a row hit
-there. The bound does not rely on this.
+a rank or a set with its banks precharged. Note that the test plan's back-end
+model keeps the row open through a refresh, so the command after it can be a
+row hit there. The bound does not rely on this.
 
 Outside bank b, each older coherent request or marked entry of another bank
 can take one cycle in which C could have been picked. The subchannel has 16
@@ -610,29 +683,54 @@ urgent.
    :header-rows: 1
 
    * - Cause
-     - Cycles
+     - All-bank refresh, cycles
+     - Same-bank refresh, cycles
    * - The command in progress on bank b when C is admitted
      - t_miss = 16
-   * - One refresh
-     - t_RFC = 120
+     - t_miss = 16
+   * - Refresh
+     - One refresh, t_RFC = 120
+     - Two refreshes of the set, 2 x t_RFCsb = 94
    * - The older coherent requests to bank b, each a row miss
+     - (Q - 1) x t_miss = 48
      - (Q - 1) x t_miss = 48
    * - The AXI entries of bank b admitted before C, each urgent or marked and
        a row miss (A = ``bank_queue_max`` = 3, reads and writes together)
      - A x t_miss = 48
+     - A x t_miss = 48
    * - Picks of older coherent requests to other banks, one cycle each
+     - 16 - Q = 12
      - 16 - Q = 12
    * - Total
      - 244
+     - 218
 
-In general the bound is t_RFC + (Q + A) x t_miss + 16 - Q + M cycles, with A
-the AXI entries of bank b admitted before C and M the marked or urgent
-entries of other banks picked while C waits. The reset value of
-``bank_queue_max`` (3) is the largest that meets the target, because a cap of
-4 gives 260 cycles and a cap of 16 gives 452. You can raise the cap where the
-coherent bound is not needed. Note that the bound grows by Q + A cycles for
-each cycle added to t_miss, so a change in the pick pipeline or the back-end
-timing needs it worked again. An entry ahead of C that waits on a
+In general the bound is R + (Q + A) x t_miss + 16 - Q + M cycles, with R the
+refresh time that overlaps the wait, A the AXI entries of bank b admitted
+before C and M the marked or urgent entries of other banks picked while C
+waits. R is t_RFC for one all-bank refresh and k x t_RFCsb for k same-bank
+refreshes of the set. With Q = 4, A = 3 and M = 0 the other terms come to
+7 x 16 + 12 = 124 cycles, so R may be at most 256 - 124 = 132 cycles. One
+all-bank refresh (120) fits, and so do two same-bank refreshes (94) but not
+three (141):
+
+=====================================  ==================
+Same-bank refreshes of C's set (k)     Bound, cycles
+=====================================  ==================
+1                                      47 + 124 = 171
+2                                      94 + 124 = 218
+3                                      141 + 124 = 265
+4                                      188 + 124 = 312
+=====================================  ==================
+
+A back end that may postpone refreshes must therefore space the refreshes of a
+set it catches up on, as the third condition says. The reset value of
+``bank_queue_max`` (3) is the largest that meets the target with all-bank
+refresh, because a cap of 4 gives 260 cycles and a cap of 16 gives 452. With
+two same-bank refreshes a cap of 5 gives 250 cycles. You can raise the cap
+where the coherent bound is not needed. Note that the bound grows by Q + A
+cycles for each cycle added to t_miss, so a change in the pick pipeline or the
+back-end timing needs it worked again. An entry ahead of C that waits on a
 non-modifiable order predecessor in another bank adds that bank's service
 time, up to t_miss for each such step, which is why the second condition is
 there.
@@ -640,8 +738,9 @@ there.
 The bound does not hold when more coherent requests wait for one bank. With
 all 16 coherent requests of a subchannel on other rows of one bank, the 15
 ahead of the last one need about 12 cycles of bank time each (busy and
-row-miss time), and together with one refresh that is 300 cycles, above the
-target for any scheduler.
+row-miss time), and together with one all-bank refresh that is 300 cycles, or
+274 with two same-bank refreshes of the set, above the target for any
+scheduler.
 
 Back-end interface
 ------------------
@@ -662,15 +761,64 @@ the order received: a read sees every write to its line received before it.
 
 Status. The back end reports a bank event whenever it changes a bank's state:
 the bank, whether a row is open and which, and the cycles until the bank can
-take another command. ``be_refresh_busy`` is high for a rank while it is in
-refresh. The block registers it and stops qualifying the banks of that rank
-from the cycle after it rises through the cycle in which it falls. Commands
-already in the pick pipeline still go out, so the back end must accept a
-command to a rank in the first four cycles in which its ``be_refresh_busy`` is
-high. No command to that rank is sent from the fifth cycle of the refresh
-until the fourth cycle after ``be_refresh_busy`` falls. Events steer the
-row-hit tier only; a wrong or late event can cost performance, never
-correctness.
+take another command. Events steer the row-hit tier only; a wrong or late
+event can cost performance, never correctness.
+
+Refresh. The back end can refresh a whole rank or one bank set of a rank at a
+time, and may use either kind. ``be_refresh_busy`` is high for a rank while it
+is in all-bank refresh, and ``be_set_refresh_busy`` is high for a set while it
+is in same-bank refresh. The block registers both levels and stops qualifying
+the banks of the rank or set from the cycle after the level rises through the
+cycle in which it falls. Commands already in the pick pipeline still go out.
+When a level is high in cycles R to F - 1 and low in cycle F, a command to
+its rank or set can be on ``be_cmd`` in cycles R to R + 3, none is in cycles
+R + 4 to F + 3, and commands can follow again from cycle F + 4. The back end
+must therefore accept a command to a rank or set in the first four cycles of
+its refresh level, and perform it after the refresh.
+
+``be_set_refresh_due`` is high for a set while the back end owes it a
+same-bank refresh. It does not forbid commands to the set. With
+REFRESH_AWARE set, the block holds the entries of a due set that it need not
+send now (Scheduling, Due refreshes), so that the set runs empty.
+
+``be_set_idle`` tells the back end which sets it can refresh without delaying
+the block. It is high for a set while no request to the set is being looked up
+and no entry of the set could still be picked, apart from entries held by a
+due refresh. Exactly, ``be_set_idle`` of set s is high in cycle t when both of
+the following hold:
+
+- No request to set s is looked up in cycle t or t - 1, that is, no admit event
+  of the set comes in cycle t or t + 1. A merged write and a forwarded read
+  count here.
+- No entry of set s counts in cycle t - 1. An entry counts in every cycle from
+  its allocation (the cycle of its admit event) to its select cycle (the cycle
+  before its pick event), unless it is held by a due refresh in that cycle and
+  in the two cycles before it, or it is a forwarded read. Cycles before the
+  allocation count as not held.
+
+It follows that ``be_set_idle`` is low in the cycle of a lookup to the set and
+in the cycle after it, and for a request that takes an entry and is not
+forwarded in the two cycles after that too. It is also low in every cycle
+from two cycles before a command to the set is on ``be_cmd`` through the
+cycle of that command. Without further lookups, a set whose remaining entries
+are all held reads idle from the third cycle after the last of them became
+held or from the cycle after the last command of its other entries, whichever
+is later. With REFRESH_AWARE clear nothing is held, so ``be_set_idle`` is high
+only while the block has nothing at all to send to the set. It is a hint. The
+block does not depend on the back end's use of it, and the allowance above
+applies whenever a refresh starts.
+
+Refresh deadlines. A back end that postpones a refresh until the set is idle
+must still refresh the set by its deadline, whatever the set holds then. It
+raises ``be_set_refresh_busy`` as for any other refresh. The block sends the
+commands already in the pick pipeline within the allowance above and then
+nothing to the set until the refresh is over. Held entries stay in the pool,
+with their data and their order, and every other entry of the set waits for
+its bank as it would for a long bank event. No request is lost or reordered.
+While a set stays due, for as long as the back end likes, its held entries
+keep counting toward ``wait_limit`` in every cycle in which they would
+otherwise be eligible, turn urgent and are picked, so a due level that never
+falls delays an entry by at most ``wait_limit`` counted cycles.
 
 Coherent port
 -------------
@@ -776,6 +924,11 @@ Target                                           Figure
 Idle latency, AR (or AW with data) to dispatch   at most 6 cycles
 Sustained dispatch, random reads, three ports    at least 0.97 picks per
                                                  subchannel per cycle
+Sustained dispatch as above, same-bank refresh   at least 0.97 picks per
+                                                 subchannel per cycle with
+                                                 REFRESH_AWARE set, and fewer
+                                                 refreshes forced at their
+                                                 deadline than with it clear
 Coherent wait, admission to dispatch             at most 256 cycles
 Bandwidth shares, two ports weighted 3:1         75/25 within 3 points
 Row hits against greedy FR-FCFS                  at least 90%

@@ -26,10 +26,12 @@ lmf_admit          2           Source arbitration, class limits, pool free list,
 lmf_hazard         2           Line CAM, chains, merges, forwarding pins, order
                                tokens, RAW-blocked read count
 lmf_wbuf           2           Write lines, byte enables, data-complete bits
-lmf_bank_track     2           Open rows, bank ready counters, per-bank counts
+lmf_bank_track     2           Open rows, bank ready counters, per-bank counts,
+                               registered refresh levels, admitted-while-due bits
 lmf_sched          2           Entry payload, age matrix, qualify, tier and select
-                               stages, modes, starvation and wait counters,
-                               back-end and forward credits, dispatch register
+                               stages, modes, starvation and wait counters, due
+                               holds, set idle, back-end and forward credits,
+                               dispatch register
 lmf_rob            1           Read order rings, ROB banks, forward buffers,
                                release to the ports and the coherent port
 lmf_coh_port       1           Coherent credits, quiesce handshake, queues toward
@@ -165,8 +167,9 @@ Entry state into qualify and select
   being allocated: ``blocked``, ``pinned``, ``merge_pending`` and
   ``raw_blocked_reads`` from the hazard unit, ``data_complete`` from the write
   buffer, bank readiness and row hits from bank tracking, and ``urgent`` from
-  the QoS timers. Bank tracking uses its registered copy of
-  ``be_refresh_busy`` for bank readiness.
+  the QoS timers. Bank tracking uses its registered copies of
+  ``be_refresh_busy`` and ``be_set_refresh_busy`` for bank readiness
+  (Refresh levels below).
 
   Qualify does not wait for write data. The select stage masks its candidates
   with the registered entry state that can change after an entry has
@@ -225,6 +228,82 @@ Row-hit hold
   masks the bank that ``pick`` names, because ``bank_gap`` is at least 1
   (Register map, Protected registers). A held row hit is still eligible, so
   it counts its cycles toward ``wait_limit``.
+
+Refresh levels
+  Bank tracking registers ``be_refresh_busy``, ``be_set_refresh_busy`` and
+  ``be_set_refresh_due`` of its subchannel at every edge, straight from the
+  ports into flops with no logic in front, and resets the copies to zero. A
+  bank is ready only while neither the registered level of its rank nor that
+  of its set is high. A level that rises in cycle R therefore stops
+  qualification from R+1, and an entry qualified in R is tiered in R+1,
+  selected in R+2 and on ``be_cmd`` in R+3, the fourth cycle of the level.
+  After the level falls in cycle F, qualification resumes in F+1 and the first
+  command can follow in F+4. These are the four cycles of the interface
+  specification (Back-end interface, Refresh). The set of a bank is its rank
+  and bank bits, so each bank's readiness gains one input, the registered
+  level of its own set.
+
+Due holds
+  Bank tracking keeps one bit per entry, ``admitted_due``, set for an entry
+  admitted while its set was due. At the edge that ends the cycle in which
+  ``alloc`` names a new entry, the bit is loaded with the registered due level
+  of the entry's set, which is the level of the lookup cycle. At every other
+  edge the bit is cleared where the registered due level of the entry's set
+  is low. Per entry, bank tracking gives the scheduler ``entry_due`` (the
+  registered due level of the entry's set) and ``entry_admitted_due``, both
+  decoded with the registered ``alloc`` for the entry being allocated, like
+  ``entry_row_hit``. Each is an 8-to-1 select of flops by the entry's
+  registered set.
+
+  Qualify forms the due hold of each entry in the qualify cycle, from the
+  terms it already has:
+
+  ``due_held = refresh_aware & entry_due & ~urgent & ~coherent & ~forwarded &
+  ~(entry_row_hit & ~entry_admitted_due)``
+
+  Here ``coherent`` is the coherent class or the mark, and ``urgent`` is any
+  of the three urgency flags. A due-held entry is left out of the qualify
+  vector, of ``eligible`` and of the pickable terms that feed the mode unit
+  (``pickable_write``, and the reads behind ``read_pending``), so the mode
+  unit counts due-held writes as not pickable and due-held reads as not
+  pending. The wait counter counts on its own term, the eligibility without
+  the due hold, so a due-held entry keeps counting toward ``wait_limit``. The
+  bypass count does not depend on eligibility and is unchanged.
+
+  Every input of ``due_held`` is a register or a register decoded with
+  ``alloc``: the set levels, the admitted-due bits, the marks, the row-hit
+  bits, the urgency compares of the counters and the QoS flags. It adds two
+  gate levels ahead of the qualify vector, the pickable terms and the wait
+  counter's increment, and one AND at each leaf of the mode unit's count
+  tree. Nothing from a port reaches it without a flop.
+
+  ``refresh_aware`` is bit 16 of SCH_BANK and comes with the other scheduler
+  fields in the scheduler's register struct. As a protected field it changes
+  only while the pool is empty, when no entry can be due-held.
+
+Set idle
+  The scheduler keeps two bits of history per entry, ``due_held`` of the last
+  two cycles. An entry being allocated reads its history as not held. In each
+  cycle an entry counts toward its set when it is valid or being allocated, is
+  not forwarded, and is not due-held both in this cycle and in the two cycles
+  of its history. For each of the 8 sets the scheduler ORs the counting
+  entries of the set, found from the registered bank index, with admission's
+  lookup decode for the set (below), and registers the inverse as
+  ``set_idle_q`` at the end of the cycle. The path runs from ``due_held``
+  through a 64-input OR per set into the flop within the qualify cycle,
+  alongside the qualify vector. A picked entry's valid bit drops at the edge
+  that ends its select cycle, so its set reads busy through the cycle in which
+  its command is on ``be_cmd``.
+
+  Admission gives ``lookup_set``, 8 bits with the bit of this cycle's lookup
+  set, or none without a lookup, formed from the commit and the set of the
+  winning head. The heads are registered, so only the commit is late. The
+  port is ``be_set_idle = set_idle_q & ~lookup_set``, formed in
+  ``lmf_subch``. This is the one path from the admission cycle to a port. It
+  leaves admission's commit, which follows the ROB line rule and the
+  arbitration, through two gate levels, so the back end must sample
+  ``be_set_idle`` in a flop at the edge with no logic in front. ``set_idle_q`` resets to zero, which keeps
+  ``be_set_idle`` low in reset and in the first cycle after it.
 
 Write data
   Each AXI port collects the beats of its write line requests in two line

@@ -236,7 +236,9 @@ could close into a deadlock. They stay live because of these rules:
   own reserves and the shared part, so a port that holds no line in a half can
   always take one there.
 * AXI reads and AXI writes share one count per bank. Every counted entry can
-  be picked once its bank is ready, so the count always falls.
+  be picked once its bank is ready, so the count always falls. An entry held
+  by a due refresh can be picked at the latest once its set is no longer due
+  or once it has turned urgent after ``wait_limit`` counted cycles.
 * The coherent reserve in the pool and in the ROB covers every coherent
   credit, so a coherent request always finds an entry.
 * A port takes W beats into its two line buffers in AW order and offers its
@@ -381,6 +383,14 @@ test name, where one is given, is the name in the suite.
        ``be_refresh_busy`` is high until the fourth cycle after it falls.
        The testbench fails a command to a rank whose ``be_refresh_busy`` has
        been high for four cycles or more
+   * - Registered ``be_set_refresh_busy`` (``refresh_sb_pipeline``)
+     - ``be_set_refresh_busy`` of a set rises while a read to the set is in
+       each stage of the pick pipeline, and falls while the next one waits
+     - Commands reach the set throughout its refresh
+     - Commands to the set are on ``be_cmd`` only in the first four cycles
+       of the level and from the fourth cycle after it falls. A read
+       qualified in the cycle before the rise arrives in the fourth cycle,
+       and the back-end model accepts it and performs it after the refresh
    * - Bank gap loaded at the select edge (scheduler unit bench)
      - Two reads to one bank on different rows, tiered in consecutive
        cycles, with ``bank_gap`` of 0, 1, 2 and 4

@@ -48,7 +48,7 @@ default build first and the min build second.
 Offset       Name                Access  Reset                  Contents
 ===========  ==================  ======  =====================  ===============================
 0x000        ID                  RO      0x4C4D4645             Fixed identification value
-0x004        VERSION             RO      0x00020000             Register map version
+0x004        VERSION             RO      0x00020001             Register map version
 0x008        BUILD               RO      0x7 / 0x0              Options present in this build
 0x010        CTRL                RW      0x0                    QUIESCE
 0x014        STATUS              RO      inputs                 IDLE, mode per subchannel
@@ -79,7 +79,8 @@ Offset       Name                Access  Reset                  Contents
                                          0x00404040
 0x160        SCH_WATERMARK       P       0x00080820             Write-mode watermarks and batch
 0x164        SCH_TIMEOUT         P       0x02000080             Mode timeout and wait limit
-0x168        SCH_BANK            P       0x00001004             Bank gap and starvation
+0x168        SCH_BANK            P       0x00001004             Bank gap, starvation and
+                                                                refresh awareness
 0x180        QOS_RT_LEVEL        P       0x000C0C0C             Real-time AxQOS level per port
 0x184        QOS_RATE            P       0x0                    Token bucket rate per port
 0x188        QOS_BURST           P       0x00101010             Token bucket size per port
@@ -92,7 +93,7 @@ Identification and control
 --------------------------
 
 ID always reads 0x4C4D4645. VERSION holds the major number of the register map
-in bits 31:16 (2) and the minor number in bits 15:0 (0).
+in bits 31:16 (2) and the minor number in bits 15:0 (1).
 
 =========  =====  =========  =======================================================
 Register   Bits   Field      Meaning
@@ -174,11 +175,14 @@ SCH_WATERMARK     22:16  MIN_BATCH         Write picks before write mode may end
                                            WRITE_LOW
 SCH_TIMEOUT       9:0    MODE_TIMEOUT      Cycles a request waits for the other mode before
                                            the mode changes
-SCH_TIMEOUT       27:16  WAIT_LIMIT        Cycles an eligible entry waits unpicked before it
-                                           turns urgent
+SCH_TIMEOUT       27:16  WAIT_LIMIT        Cycles an eligible or due-held entry waits
+                                           unpicked before it turns urgent
 SCH_BANK          3:0    BANK_GAP          Cycles a bank is masked from select after a pick
 SCH_BANK          15:8   STARVE_THRESHOLD  Bypasses by younger picks to the same bank before
                                            an entry turns urgent
+SCH_BANK          16     REFRESH_AWARE     Hold back the entries of a bank set whose
+                                           same-bank refresh is due (interface
+                                           specification, Scheduling)
 QOS_RT_LEVEL      3:0    PORT0, 1, 2       ARQOS at or above which a read of the port is
                                            real time (one per lane)
 ================  =====  ================  =================================================
@@ -298,7 +302,8 @@ SCH_BANK               BANK_GAP and STARVE_THRESHOLD are at least 1
 =====================  ==========================================================
 
 All other protected fields accept any value, including zero: the hash masks,
-the port weights, MIN_BATCH, QOS_RT_LEVEL and the QoS regulator fields.
+the port weights, MIN_BATCH, REFRESH_AWARE, QOS_RT_LEVEL and the QoS regulator
+fields.
 
 The coherent reserve covers the 16 credits that the home node holds per
 subchannel, and the 48 AXI lines of a ROB half are what is left once 16 lines

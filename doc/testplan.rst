@@ -26,8 +26,9 @@ AXI master (x3)       Issues AR and AW bursts with random delays, holds each
                       gaps, drives RREADY and BREADY with a programmable
                       probability, and keeps the outstanding bursts per ID.
 Back-end model (x2)   Takes commands, returns credits, keeps the memory image,
-                      models bank timing and refresh, returns reads out of order
-                      and sends bank events. It is not reset with the block.
+                      models bank timing and all-bank or same-bank refresh,
+                      returns reads out of order and sends bank events. It is
+                      not reset with the block.
 APB driver            Reads and writes registers with PSTRB and reports PSLVERR.
 Event monitor         Reports every admit and pick event to the model.
 Watchdog              Fails the test when it runs past its cycle budget.
@@ -67,14 +68,45 @@ drawn per read, counted from the cycle its bank can start it, so returns come
 back out of order. Returns, credit pulses and bank events are sent one per
 cycle each, earliest due first.
 
-Bank timing is kept per bank. A command starts once its bank is ready and its
-rank is out of refresh, and it keeps the bank busy for the busy time plus the
-row-miss time when it opens a new row. The bank event, sent a fixed delay after
-the command, carries the cycles left until the bank is ready. Refresh raises
-``be_refresh_busy`` of each rank for a fixed length once every period, with
-each rank and subchannel offset so that their blackouts do not line up. A
-refresh leaves the open row of each bank as it was, so the first command after
-it can be a row hit, although a DDR5 refresh closes every row of its rank.
+Bank timing is kept per bank. A command starts once its bank is ready and
+neither its rank nor its set is in refresh, and it keeps the bank busy for the
+busy time plus the row-miss time when it opens a new row. The bank event, sent
+a fixed delay after the command, carries the cycles left until the bank is
+ready. In all-bank mode, refresh raises ``be_refresh_busy`` of each rank for a
+fixed length once every period, with each rank and subchannel offset so that
+their blackouts do not line up. A refresh leaves the open row of each bank as
+it was, so the first command after it can be a row hit, although a DDR5
+refresh closes every row of its rank.
+
+In same-bank mode the model refreshes bank sets in place of ranks and keeps
+``be_refresh_busy`` low, and in all-bank mode it keeps ``be_set_refresh_due``
+and ``be_set_refresh_busy`` low. Each set owes one refresh every t_REFI = 1,404
+cycles. Set s of subchannel n first falls due (2s + n) x t_REFI / 16 cycles
+(rounded down) after the model starts, so the due times of the 16 sets spread
+evenly. The model keeps an owed count per set, from 0 to the postponement
+limit of 4, and drives ``be_set_refresh_due`` high while the count is above
+zero. A refresh holds ``be_set_refresh_busy`` high for t_RFCsb = 47 cycles
+and lowers the count by one as it starts. A command that arrives in the first
+four cycles of the level starts after the refresh, and the rows stay open as
+in all-bank mode. The model starts a refresh of a set in two cases, and never
+while a refresh of the set runs:
+
+- Early, in a cycle in which the set owes a refresh, its ``be_set_idle`` was
+  high in the cycle before, no bank of the set has a command in progress, and
+  at least 152 cycles have passed since the set's last refresh started.
+- Forced, at a due time that finds the count already at the limit. The
+  refresh starts in that cycle whatever the set holds, and the count stays at
+  the limit.
+
+A forced refresh comes at least t_REFI after the set's last early refresh,
+and the spacing of 152 cycles applies to every early one, so the first and
+third of any three consecutive refreshes of a set start at least 304 cycles
+apart. That meets the condition of the coherent wait bound (Interface
+specification, Scheduling, Coherent wait), which asks for 303. The model
+counts the early and forced refreshes of each subchannel. It fails the test
+on a missed deadline, a due time that finds the count at the limit while a
+refresh of the set runs. The rules above never let that happen, so a missed
+deadline shows a fault of the model's own schedule.
 
 Memory starts from a pattern that the model computes in the same way. For the
 line at subchannel ``s``, rank, bank group, bank, row and column, the key is
@@ -93,34 +125,42 @@ to tell returns of commands taken before the reset from new ones.
 The timing values below are the defaults. A test that changes one says so in
 the test table.
 
-======================  ==========  ==========================================
-Value                   Default     Swept by
-======================  ==========  ==========================================
-Credit delay            1 to 3      be_credit_starve (40 to 200)
-Bank busy per command   4           dispatch_rate (4)
-Row-miss extra          8           dispatch_rate (4)
-Read latency            8 to 40     reset_mid_traffic (20 to 150),
-                                    rob_limits (5 to 300),
-                                    dispatch_rate (10 to 40),
-                                    rob_slow_line (5,000 for one line)
-Event delay             2
-Refresh period, length  off         refresh (400, 700 or 1400; 60 or 120)
-Return error rate       0           rd_errors (5%)
-Row closed after use    0
-======================  ==========  ==========================================
+=================================  ==========  ==========================================
+Value                              Default     Swept by
+=================================  ==========  ==========================================
+Credit delay                       1 to 3      be_credit_starve (40 to 200)
+Bank busy per command              4           dispatch_rate (4), refresh_sb_lone (200),
+                                               refresh_sb_urgent (150)
+Row-miss extra                     8           dispatch_rate (4)
+Read latency                       8 to 40     reset_mid_traffic (20 to 150),
+                                               rob_limits (5 to 300),
+                                               dispatch_rate (10 to 40),
+                                               rob_slow_line (5,000 for one line)
+Event delay                        2
+All-bank refresh period, length    off         refresh (400, 700 or 1400; 60 or 120),
+                                               refresh_sb (1,404; 106)
+Same-bank t_REFI, t_RFCsb, limit   off         The same-bank refresh tests (1,404; 47;
+                                               4)
+Return error rate                  0           rd_errors (5%)
+Row closed after use               0
+=================================  ==========  ==========================================
 
 Checks
 ------
 
 The model checks read data, response codes, per-ID order, hazard order,
 admission limits and the tier of every pick (Interface specification, Ordering,
-Admission and Scheduling). The testbench checks the following on its own.
+Admission and Scheduling). With REFRESH_AWARE set, the tier check applies the
+due rule: the pick event of an entry that was held by a due refresh in the
+third cycle before it is an error. The testbench checks the following on its
+own.
 
 ==============================  ==============================================
 Check                           Fails when
 ==============================  ==============================================
-Reset                           A ready, valid, credit grant, PREADY or
-                                ``irq`` is high while ``rst_n`` is low
+Reset                           A ready, valid, credit grant, PREADY,
+                                ``irq`` or ``be_set_idle`` bit is high while
+                                ``rst_n`` is low
 Opening                         A port opens before both back ends have been
                                 seen idle after reset
 Known outputs                   A control output is X or Z at any edge after
@@ -128,8 +168,16 @@ Known outputs                   A control output is X or Z at any edge after
                                 unknown while valid
 Credits                         A command arrives without a credit, before the
                                 back end was seen idle, or during reset
-Refresh                         A command goes to a rank whose refresh level
-                                has been high for 4 cycles or more
+Refresh                         A command to a rank or set is on ``be_cmd``
+                                in cycles R + 4 to F + 3 of a refresh level
+                                (all-bank or same-bank) that is high in
+                                cycles R to F - 1
+Set idle                        ``be_set_idle`` of a set is high in the cycle
+                                of its admit event or the cycle before it,
+                                in the two cycles after the admit event of a
+                                new entry that is not forwarded, or in a
+                                cycle from two cycles before a command to the
+                                set through the cycle of the command
 Read tags                       A read tag names the other subchannel, or is
                                 reused before its return
 Picks                           ``be_cmd_valid`` differs from a valid pick
@@ -247,6 +295,13 @@ RREADY low while RVALID is high, for 1, 2 to   ``r_stall_1``, ``r_stall_2_to_7``
 A pick with no back-end credit left            ``be_credits_exhausted``
 Credits at zero for 100 cycles or more         ``be_credits_empty_100_cycles``
 A command delayed by refresh, in each rank     ``be_refresh_delay_rank0``, ``be_refresh_delay_rank1``
+A command delayed by a same-bank refresh, in   ``be_set_refresh_delay_rank0``,
+each rank                                      ``be_set_refresh_delay_rank1``
+A command to a set in the fourth cycle of its  ``be_set_refresh_fourth_cycle``
+refresh level
+An early and a forced same-bank refresh        ``sb_refresh_early``, ``sb_refresh_forced``
+An entry held by a due refresh picked from     ``sb_held_urgent_pick``
+the urgent tier while its set is due
 A read return overtaking an older read of the  ``r_return_overtakes_same_id``
 same port and ID
 A reset with reads in the back end, finishing  ``be_reset_with_reads_finish``,
@@ -762,6 +817,121 @@ worst arrival-to-admission, admission-to-dispatch and arrival-to-response
 cycles at its end. Cover points: each request kind sent, a coherent request
 admitted into a pool full of best-effort reads, a quiesce with credits
 unspent, and a reset with coherent requests in flight.
+
+Same-bank refresh
+-----------------
+
+These tests run the back-end model in same-bank mode (Back-end model) with
+t_REFI = 1,404 cycles, t_RFCsb = 47 cycles and a postponement limit of 4, and
+set REFRESH_AWARE under quiesce after reset unless the table says otherwise.
+Besides the checks of the model and the testbench, which include the refresh
+allowance and the missed deadline, each test prints the early and forced
+refreshes of each subchannel. A test that places a due time or a refresh
+itself says so. In the min build the coherent parts are left out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Stimulus
+     - Checks and measures
+   * - refresh_sb
+     - The traffic and back-end timing of ``dispatch_rate`` in three phases,
+       each of 2,000 cycles of warm-up and 10,000 of measuring: same-bank
+       refresh with REFRESH_AWARE set, the same with it clear, and all-bank
+       refresh of each rank every 1,404 cycles for t_RFC = 106 cycles. Each
+       phase draws the same reads from the run's seed and restarts the
+       model's refresh times, and a quiesce that drains the block separates
+       the phases. Seeds 1 to 10 per build
+     - Fails when either subchannel makes fewer than 0.97 picks per cycle in
+       the first phase, when the first phase forces as many refreshes as the
+       second or more (both subchannels together), or on a missed deadline.
+       For each phase it prints the picks per cycle of each subchannel, the
+       early and forced refreshes (the refreshes in the all-bank phase) and
+       the worst read latency, from the AR handshake to the R beat
+   * - coh_latency_sb
+     - The load of ``coh_latency`` for 20,000 cycles, with same-bank refresh
+       in place of all-bank refresh. Seeds 1 to 5, default build
+     - As ``coh_latency``: every coherent wait at most 256 cycles and at
+       least 100 coherent picks per subchannel. Also fails when a coherent
+       wait overlaps more than two refreshes of its set. Prints the worst
+       wait on the saturated bank and on the others, the most refreshes of
+       one set that overlapped one wait, and the specification's bound of 218
+       cycles beside the worst wait
+   * - refresh_sb_lone
+     - Bank busy 200 cycles per command, the block otherwise idle. A read R0
+       of set S of subchannel 0 is sent, S falls due (placed by the test) 40
+       to 100 cycles after R0's command, and a lone read R1 of another row of
+       S, in R0's bank or in another bank of S, is admitted 0 to 20 cycles
+       later. Eight rounds
+     - No command of R1 before the refresh of S starts. The refresh is
+       early and starts at most 4 cycles after R0's bank is free. R1's
+       command follows at most t_RFCsb + 3 x 16 = 95 cycles after the
+       refresh starts. No forced refresh
+   * - refresh_sb_stream
+     - Ports 0 and 1 keep single-line reads of one row of bank b of set S
+       queued, so the bank holds row hits up to its cap, and port 2 reads
+       other sets. S falls due (placed by the test) while the stream runs.
+       Four rounds
+     - Once the due level has been high for four cycles, no read of S
+       admitted while it was due is sent before the refresh starts, except
+       from the urgent tier. The refresh is early and starts at most 16
+       cycles after the last read of S admitted before the rise is sent. No
+       forced refresh, the stream resumes after the refresh and every read
+       is answered. The reads held per round are printed
+   * - refresh_sb_pipeline
+     - Reads of set S and of other sets every cycle. The test raises
+       ``be_set_refresh_busy`` of S for 47 cycles, 0 to 8 cycles after the
+       admit event of a read of S, and the next read of S waits through the
+       fall. 40 rounds, with REFRESH_AWARE set and clear
+     - Commands to S only in the first four cycles of the level and from
+       the fourth cycle after it falls, each performed after the refresh, and
+       every read returns its data. Fails unless some round sends a command
+       to S in the fourth cycle of the level
+   * - refresh_sb_urgent
+     - ``wait_limit`` 64. A read R0 opens row r in bank b of set S and keeps
+       the bank busy 150 cycles, and a read X of row r is admitted before S
+       falls due (placed by the test), so S is not idle. While S is due, a
+       row-miss read R is admitted to another bank of S. In the default
+       build a coherent ReadLine C to a third bank of S is admitted too, and
+       a coherent ReadLine C2 to the line of another held read R2 in a
+       fourth bank, which marks R2. Four rounds
+     - R is picked from the urgent tier while S is due, 64 to 72 cycles
+       after its admit event, and not before. C and R2 are picked from the
+       coherent tier while S is due, within 16 cycles of the admit events of
+       C and C2. X is picked once bank b is free, and the refresh of S is
+       early and comes after it. No other entry of S admitted while due is
+       picked before the refresh
+   * - refresh_sb_toggle
+     - The traffic of ``wr_random`` with same-bank refresh. Six times, set
+       QUIESCE, wait for IDLE, flip REFRESH_AWARE, read it back and clear
+       QUIESCE. One write of the field without QUIESCE
+     - The write without QUIESCE is refused (PSLVERR, REFUSED set, field
+       unchanged), the field reads back as written, and the model's due rule
+       follows the field. Data and responses checked. With the field clear,
+       fails unless some entry that the due rule would hold is picked. The
+       early and forced refreshes of each phase are printed
+   * - refresh_sb_reset
+     - Random reads and writes with same-bank refresh and REFRESH_AWARE set.
+       Four resets of 1 to 12 cycles, each while a refresh of one set runs
+       and another set is due. The model keeps its refresh times and levels
+       through the reset, and the test sets REFRESH_AWARE again under
+       quiesce after each reset
+     - ``be_set_idle`` low while ``rst_n`` is low, REFRESH_AWARE reads 0
+       after the reset, every ``be_set_idle`` bit high from the fifth cycle
+       after ``rst_n`` rises until two cycles before the first admit event of
+       its set, no command to a set outside its allowance, no missed
+       deadline, and the traffic after the reset answered
+
+``refresh_sb`` measures the targets of the interface specification
+(Performance targets) for same-bank refresh, ``coh_latency_sb`` the coherent
+wait with same-bank refresh. The 95 cycles of ``refresh_sb_lone`` are one
+same-bank refresh and three row misses of the coherent bound's t_miss, which
+leaves room for the pipeline and the event delay after the refresh. The
+suite runs ``refresh_sb`` on seeds 1 to 10 of each build,
+``coh_latency_sb`` on seeds 1 to 5 of the default build, and each directed
+test on seed 1 of the default build and seed 2 of the min build.
 
 Performance targets
 -------------------

@@ -8,7 +8,7 @@
 #define LMF_ID_VALUE                     0x4C4D4645u
 
 #define LMF_VERSION_OFFSET               0x004u
-#define LMF_VERSION_VALUE                0x00020000u
+#define LMF_VERSION_VALUE                0x00020001u
 #define LMF_VERSION_MINOR_SHIFT          0u
 #define LMF_VERSION_MINOR_MASK           0x0000FFFFu
 #define LMF_VERSION_MAJOR_SHIFT          16u
@@ -201,6 +201,8 @@
 #define LMF_SCH_BANK_BANK_GAP_MASK       0x0000000Fu
 #define LMF_SCH_BANK_STARVE_THRESHOLD_SHIFT 8u
 #define LMF_SCH_BANK_STARVE_THRESHOLD_MASK  0x0000FF00u
+#define LMF_SCH_BANK_REFRESH_AWARE_SHIFT 16u
+#define LMF_SCH_BANK_REFRESH_AWARE_MASK  0x00010000u
 
 /* Ports and QoS (protected) */
 #define LMF_QOS_RT_LEVEL_OFFSET          0x180u
