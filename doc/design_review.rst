@@ -519,3 +519,42 @@ in the plan of the change, the others in the changed specification.
      - minor
      - Rewritten to the new design.
      - Not a test; the passages were reread against the change
+
+Review of same-bank refresh awareness
+-------------------------------------
+
+The plan of same-bank refresh awareness was reviewed before its
+specification. The tests named below are specified in the test plan and are
+not yet in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - With awareness on, the held row misses of a due set kept its idle
+       output low, so the back end waited for the deadline, and a held entry
+       could never turn urgent. Under random reads the held entries filled
+       the bank caps of the set, blocked the port queues behind them and
+       stalled both subchannels.
+     - critical
+     - ``be_set_idle`` leaves out the entries held by a due refresh and drops
+       in the cycle of a lookup to the set. Only row hits admitted before the
+       set turned due may still go. Held entries keep counting toward
+       ``wait_limit``, the mode unit counts held writes as not pickable, and
+       the coherent wait bound states how many refreshes of one set may
+       overlap a wait.
+     - ``refresh_sb_lone``, ``refresh_sb_stream``, ``refresh_sb``,
+       ``coh_latency_sb``
+   * - A read qualified in the cycle before a set's refresh starts reaches
+       the back end in the fourth cycle of ``be_set_refresh_busy``. A check
+       that forbids every command to a set in refresh fails this legal case,
+       and a back end built to that check would misbehave.
+     - major
+     - The per-set refresh level has the same four-cycle allowance as the
+       all-bank level, stated in the interface specification (Back-end
+       interface, Refresh), and the testbench check uses it.
+     - ``refresh_sb_pipeline``
