@@ -558,3 +558,52 @@ not yet in the suite.
        all-bank level, stated in the interface specification (Back-end
        interface, Refresh), and the testbench check uses it.
      - ``refresh_sb_pipeline``
+
+The changed specification was then given to one more reviewer with no part in
+it, who found the faults below. Each is fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The back end holds a set due for as long as it likes. A row-miss
+       write W of that set is held in read mode under a read stream. Its wait
+       counter counted only cycles in which W was eligible apart from the
+       hold, and the mode barred it, held writes did not count toward
+       ``mode_timeout``, and nothing bypassed it, so W was never picked. The
+       mirror case hangs a held read in write mode.
+     - critical
+     - A due-held entry counts every cycle in which it would be eligible but
+       for the hold and the mode, turns urgent at ``wait_limit`` and is then
+       allowed in either mode. The register page refers to the one rule in
+       the interface specification.
+     - ``refresh_sb_stuck``
+   * - A row hit E admitted before its set fell due waits for a held row-miss
+       order predecessor P of the same ID. E counted toward the set, so
+       ``be_set_idle`` stayed low until P turned urgent, random reads held in
+       the set filled its bank caps, and the port queues stalled behind them
+       for about 500 cycles.
+     - major
+     - A row hit admitted before the due level rose is exempt from the hold
+       only while its line and order predecessors have been picked and it is
+       of the current mode's kind. Otherwise it is held like a row miss.
+     - ``refresh_sb_order``
+   * - ``be_set_idle`` drops in the lookup cycle, so it is formed from
+       admission's late decision, and only the microarchitecture said that
+       the back end must register it.
+     - minor
+     - The interface specification states the port's timing, the flop the
+       back end needs, and why a back end that samples it a cycle late still
+       meets the refresh allowance.
+     - Not a test; the timing is in the unit's constraints
+   * - The first cycle in which ``be_set_idle`` rises after reset was given
+       from the logic's own reset, and the test checked it only from the
+       fifth cycle after ``rst_n`` rose, so a late rise passed.
+     - minor
+     - The interface specification gives the cycle counted from ``rst_n``
+       (r + 3), and the test checks it exactly.
+     - ``refresh_sb_reset``

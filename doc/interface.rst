@@ -60,9 +60,11 @@ it leaves reset, so they act from the second cycle after it. No command can
 reach the back end that early, because the ports are still closed, so a
 refresh that runs across a reset of the block needs nothing of the back end.
 SCH_BANK.REFRESH_AWARE is clear after reset, so due levels change nothing
-until firmware sets it. ``be_set_idle`` is low in reset and in the first cycle
-after it, and high for every set from the second cycle until the first lookup
-to the set, because the pool is empty.
+until firmware sets it. ``be_set_idle`` is low while ``rst_n`` is low and
+until the logic has left reset. When ``rst_n`` rises in cycle r (it is high at
+the edge that ends cycle r), every bit of ``be_set_idle`` is low in cycles r
+to r + 2 and high from cycle r + 3 until the first lookup to its set, because
+the pool is empty.
 
 The home node must be reset with the block, from the same reset, because it
 cannot tell a reset of the block from a quiet period at the coherent port. On
@@ -570,7 +572,9 @@ bypass. At ``starve_threshold`` bypasses an entry turns urgent, and while an
 urgent entry of bank b could be picked, non-urgent row hits of bank b are not.
 Every entry also counts the cycles it waits while eligible, and turns urgent
 at ``wait_limit``, whatever banks the other picks use. An entry held by a due
-refresh counts the cycles in which it would be eligible if it were not held.
+refresh counts every cycle in which it would be eligible but for the hold and
+the mode, so neither a due level that never falls nor a mode that bars it can
+keep it waiting past ``wait_limit`` counted cycles.
 QoS latency timers also make an entry urgent. A starvation-urgent write
 refuses new merges and forwards.
 
@@ -590,7 +594,12 @@ following hold:
 - The entry is not urgent, not a coherent request, not marked and not a
   forwarded read.
 - The entry is not a row hit (its row is not the open row of its bank, as for
-  the row-hit tier), or it was admitted while the set was due.
+  the row-hit tier), or it was admitted while the set was due, or it waits
+  for a line or order predecessor that has not been picked, or it is not of
+  the current mode's kind (a read in read mode, a write in write mode).
+
+The last two terms keep a row hit that cannot go now from keeping its set
+busy. Such a row hit is held like a row miss until it could be picked.
 
 For the hold of cycle c, an entry was admitted while the set was due when
 ``be_set_refresh_due`` of its set was high in every cycle from the cycle of
@@ -808,6 +817,14 @@ only while the block has nothing at all to send to the set. It is a hint. The
 block does not depend on the back end's use of it, and the allowance above
 applies whenever a refresh starts.
 
+``be_set_idle`` drops in the cycle of the lookup itself, so it is formed from
+admission's decision of that cycle and leaves the block late in the cycle.
+The back end must sample it in a flop at the edge, with no logic in front, and
+act on the flop. A back end that samples it one cycle later loses nothing of
+correctness: a command for a request looked up in cycle L reaches ``be_cmd``
+in cycle L + 4 at the earliest, inside the allowance of a refresh that starts
+in cycle L + 1.
+
 Refresh deadlines. A back end that postpones a refresh until the set is idle
 must still refresh the set by its deadline, whatever the set holds then. It
 raises ``be_set_refresh_busy`` as for any other refresh. The block sends the
@@ -816,9 +833,9 @@ nothing to the set until the refresh is over. Held entries stay in the pool,
 with their data and their order, and every other entry of the set waits for
 its bank as it would for a long bank event. No request is lost or reordered.
 While a set stays due, for as long as the back end likes, its held entries
-keep counting toward ``wait_limit`` in every cycle in which they would
-otherwise be eligible, turn urgent and are picked, so a due level that never
-falls delays an entry by at most ``wait_limit`` counted cycles.
+keep counting toward ``wait_limit`` (Scheduling, Urgency), turn urgent and are
+picked in either mode, so a due level that never falls delays an entry by at
+most ``wait_limit`` counted cycles.
 
 Coherent port
 -------------

@@ -259,15 +259,22 @@ Due holds
   terms it already has:
 
   ``due_held = refresh_aware & entry_due & ~urgent & ~coherent & ~forwarded &
-  ~(entry_row_hit & ~entry_admitted_due)``
+  ~(entry_row_hit & ~entry_admitted_due & ~blocked & mode_kind)``
 
-  Here ``coherent`` is the coherent class or the mark, and ``urgent`` is any
-  of the three urgency flags. A due-held entry is left out of the qualify
+  Here ``coherent`` is the coherent class or the mark, ``urgent`` is any of
+  the three urgency flags, ``blocked`` is the hazard unit's line and order
+  block, and ``mode_kind`` is high for a read in read mode and a write in
+  write mode, from the registered mode. The mode term uses the mode alone,
+  not the pending counts, because those are formed from ``due_held`` and
+  would close a loop. A due-held entry is left out of the qualify
   vector, of ``eligible`` and of the pickable terms that feed the mode unit
   (``pickable_write``, and the reads behind ``read_pending``), so the mode
   unit counts due-held writes as not pickable and due-held reads as not
-  pending. The wait counter counts on its own term, the eligibility without
-  the due hold, so a due-held entry keeps counting toward ``wait_limit``. The
+  pending. The wait counter counts on its own term: the eligibility of an
+  entry that is not due-held, and for a due-held entry the eligibility
+  without the due hold and without the mode. A due-held entry therefore keeps
+  counting toward ``wait_limit`` whatever the mode, turns urgent and is then
+  allowed in either mode. The
   bypass count does not depend on eligibility and is unchanged.
 
   Every input of ``due_held`` is a register or a register decoded with

@@ -238,7 +238,8 @@ could close into a deadlock. They stay live because of these rules:
 * AXI reads and AXI writes share one count per bank. Every counted entry can
   be picked once its bank is ready, so the count always falls. An entry held
   by a due refresh can be picked at the latest once its set is no longer due
-  or once it has turned urgent after ``wait_limit`` counted cycles.
+  or once it has turned urgent after ``wait_limit`` counted cycles, which it
+  counts whatever the mode.
 * The coherent reserve in the pool and in the ROB covers every coherent
   credit, so a coherent request always finds an entry.
 * A port takes W beats into its two line buffers in AW order and offers its

@@ -175,8 +175,9 @@ SCH_WATERMARK     22:16  MIN_BATCH         Write picks before write mode may end
                                            WRITE_LOW
 SCH_TIMEOUT       9:0    MODE_TIMEOUT      Cycles a request waits for the other mode before
                                            the mode changes
-SCH_TIMEOUT       27:16  WAIT_LIMIT        Cycles an eligible or due-held entry waits
-                                           unpicked before it turns urgent
+SCH_TIMEOUT       27:16  WAIT_LIMIT        Counted cycles an entry waits unpicked before
+                                           it turns urgent (interface specification,
+                                           Scheduling, Urgency)
 SCH_BANK          3:0    BANK_GAP          Cycles a bank is masked from select after a pick
 SCH_BANK          15:8   STARVE_THRESHOLD  Bypasses by younger picks to the same bank before
                                            an entry turns urgent

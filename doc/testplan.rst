@@ -918,11 +918,33 @@ itself says so. In the min build the coherent parts are left out.
        and another set is due. The model keeps its refresh times and levels
        through the reset, and the test sets REFRESH_AWARE again under
        quiesce after each reset
-     - ``be_set_idle`` low while ``rst_n`` is low, REFRESH_AWARE reads 0
-       after the reset, every ``be_set_idle`` bit high from the fifth cycle
-       after ``rst_n`` rises until two cycles before the first admit event of
-       its set, no command to a set outside its allowance, no missed
-       deadline, and the traffic after the reset answered
+     - ``be_set_idle`` low while ``rst_n`` is low and in cycles r to r + 2
+       when ``rst_n`` rises in cycle r, REFRESH_AWARE reads 0 after the
+       reset, every ``be_set_idle`` bit high from cycle r + 3 until two
+       cycles before the first admit event of its set, no command to a set
+       outside its allowance, no missed deadline, and the traffic after the
+       reset answered
+   * - refresh_sb_stuck
+     - The back end refreshes set S only at its deadline and holds its due
+       level high throughout (placed by the test, no early refresh).
+       ``wait_limit`` 64. Ports 0 and 1 stream reads to other sets while port
+       2 writes one line W, a row miss in set S; then ports 0 and 1 stream
+       writes to other sets while port 2 reads one line R, a row miss in S.
+       Four rounds of each
+     - W is picked from the urgent tier in read mode, and R in write mode,
+       each within ``wait_limit`` + 16 cycles of its admit event, and not
+       before ``wait_limit`` cycles. Every request answered, no watchdog.
+       Prints the wait of each held entry
+   * - refresh_sb_order
+     - Port 0 sends two non-modifiable reads with one ID: P, a row miss in
+       bank b1 of set S whose bank is busy for 100 cycles, then E, a row hit
+       in bank b2 of S. Both are admitted, then S falls due (placed by the
+       test). Ports 1 and 2 send random reads, one in eight to S. Four rounds
+     - E is held while P waits, so ``be_set_idle`` of S rises within 8
+       cycles of the last command of S's entries that are not held, and the
+       refresh of S is early. P and E are picked after the refresh, E after
+       P, and every read is answered. Fails unless E was held in some round
+       while it was a row hit admitted before the due level rose
 
 ``refresh_sb`` measures the targets of the interface specification
 (Performance targets) for same-bank refresh, ``coh_latency_sb`` the coherent
@@ -932,6 +954,8 @@ leaves room for the pipeline and the event delay after the refresh. The
 suite runs ``refresh_sb`` on seeds 1 to 10 of each build,
 ``coh_latency_sb`` on seeds 1 to 5 of the default build, and each directed
 test on seed 1 of the default build and seed 2 of the min build.
+``refresh_sb_stuck`` and ``refresh_sb_order`` come from the review of the
+change (Design review).
 
 Performance targets
 -------------------
