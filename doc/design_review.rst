@@ -519,3 +519,91 @@ in the plan of the change, the others in the changed specification.
      - minor
      - Rewritten to the new design.
      - Not a test; the passages were reread against the change
+
+Review of same-bank refresh awareness
+-------------------------------------
+
+The plan of same-bank refresh awareness was reviewed before its
+specification. The tests named below are specified in the test plan and are
+not yet in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - With awareness on, the held row misses of a due set kept its idle
+       output low, so the back end waited for the deadline, and a held entry
+       could never turn urgent. Under random reads the held entries filled
+       the bank caps of the set, blocked the port queues behind them and
+       stalled both subchannels.
+     - critical
+     - ``be_set_idle`` leaves out the entries held by a due refresh and drops
+       in the cycle of a lookup to the set. Only row hits admitted before the
+       set turned due may still go. Held entries keep counting toward
+       ``wait_limit``, the mode unit counts held writes as not pickable, and
+       the coherent wait bound states how many refreshes of one set may
+       overlap a wait.
+     - ``refresh_sb_lone``, ``refresh_sb_stream``, ``refresh_sb``,
+       ``coh_latency_sb``
+   * - A read qualified in the cycle before a set's refresh starts reaches
+       the back end in the fourth cycle of ``be_set_refresh_busy``. A check
+       that forbids every command to a set in refresh fails this legal case,
+       and a back end built to that check would misbehave.
+     - major
+     - The per-set refresh level has the same four-cycle allowance as the
+       all-bank level, stated in the interface specification (Back-end
+       interface, Refresh), and the testbench check uses it.
+     - ``refresh_sb_pipeline``
+
+The changed specification was then given to one more reviewer with no part in
+it, who found the faults below. Each is fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The back end holds a set due for as long as it likes. A row-miss
+       write W of that set is held in read mode under a read stream. Its wait
+       counter counted only cycles in which W was eligible apart from the
+       hold, and the mode barred it, held writes did not count toward
+       ``mode_timeout``, and nothing bypassed it, so W was never picked. The
+       mirror case hangs a held read in write mode.
+     - critical
+     - A due-held entry counts every cycle in which it would be eligible but
+       for the hold and the mode, turns urgent at ``wait_limit`` and is then
+       allowed in either mode. The register page refers to the one rule in
+       the interface specification.
+     - ``refresh_sb_stuck``
+   * - A row hit E admitted before its set fell due waits for a held row-miss
+       order predecessor P of the same ID. E counted toward the set, so
+       ``be_set_idle`` stayed low until P turned urgent, random reads held in
+       the set filled its bank caps, and the port queues stalled behind them
+       for about 500 cycles.
+     - major
+     - A row hit admitted before the due level rose is exempt from the hold
+       only while its line and order predecessors have been picked and it is
+       of the current mode's kind. Otherwise it is held like a row miss.
+     - ``refresh_sb_order``
+   * - ``be_set_idle`` drops in the lookup cycle, so it is formed from
+       admission's late decision, and only the microarchitecture said that
+       the back end must register it.
+     - minor
+     - The interface specification states the port's timing, the flop the
+       back end needs, and why a back end that samples it a cycle late still
+       meets the refresh allowance.
+     - Not a test; the timing is in the unit's constraints
+   * - The first cycle in which ``be_set_idle`` rises after reset was given
+       from the logic's own reset, and the test checked it only from the
+       fifth cycle after ``rst_n`` rose, so a late rise passed.
+     - minor
+     - The interface specification gives the cycle counted from ``rst_n``
+       (r + 3), and the test checks it exactly.
+     - ``refresh_sb_reset``
