@@ -34,6 +34,9 @@ package lmf_pkg;
   localparam int unsigned BankGroupWidth = $clog2(NumBankGroups);
   localparam int unsigned BankWidth = $clog2(NumBanksPerGroup);
   localparam int unsigned BankIndexWidth = $clog2(NumBanks);
+  // A bank set is one rank and one value of the bank bits, across all bank groups
+  localparam int unsigned NumBankSets = NumRanks * NumBanksPerGroup;
+  localparam int unsigned BankSetWidth = $clog2(NumBankSets);
   localparam int unsigned ColumnWidth = 6;
   localparam int unsigned RowWidth = 18;
   localparam int unsigned MappedBits = 1 + RankWidth + BankGroupWidth + BankWidth + ColumnWidth;
@@ -103,6 +106,7 @@ package lmf_pkg;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [SourceWidth-1:0] source_t;
   typedef logic [BankIndexWidth-1:0] bank_t;
+  typedef logic [BankSetWidth-1:0] bank_set_t;
   typedef logic [RowWidth-1:0] row_t;
   typedef logic [DataWidth-1:0] line_data_t;
   typedef logic [StrbWidth-1:0] line_mask_t;
@@ -470,6 +474,11 @@ package lmf_pkg;
 
   function automatic bank_t bank_of(dram_addr_t dram);
     return {dram.rank, dram.bank_group, dram.bank};
+  endfunction
+
+  // Bank set of a bank index: its rank and bank bits
+  function automatic bank_set_t bank_set_of(bank_t bank);
+    return {bank[BankIndexWidth-1-:RankWidth], bank[BankWidth-1:0]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -40,13 +40,16 @@ module lmf_subch
     output logic     [NumSources-1:0] wbuf_wr_ready,
 
     // Back end
-    input  logic                   be_open,
-    output logic                   be_cmd_valid,
-    output be_cmd_t                be_cmd,
-    input  logic                   be_cmd_credit,
-    input  logic                   be_evt_valid,
-    input  be_evt_t                be_evt,
-    input  logic    [NumRanks-1:0] be_refresh_busy,
+    input  logic                      be_open,
+    output logic                      be_cmd_valid,
+    output be_cmd_t                   be_cmd,
+    input  logic                      be_cmd_credit,
+    input  logic                      be_evt_valid,
+    input  be_evt_t                   be_evt,
+    input  logic    [   NumRanks-1:0] be_refresh_busy,
+    input  logic    [NumBankSets-1:0] be_set_refresh_due,
+    input  logic    [NumBankSets-1:0] be_set_refresh_busy,
+    output logic    [NumBankSets-1:0] be_set_idle,
 
     // ROB
     input  logic       [1:0] rob_free_valid,
@@ -253,5 +256,13 @@ module lmf_subch
   end
 
   assign empty = pool_empty && sched_empty;
+
+  // Same-bank refresh levels, not yet used
+  assign be_set_idle = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_set_refresh;
+  assign unused_set_refresh = ^{be_set_refresh_due, be_set_refresh_busy};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

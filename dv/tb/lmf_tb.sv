@@ -58,6 +58,9 @@ module lmf_tb;
   logic [NumSubch-1:0] be_evt_valid;
   be_evt_t [NumSubch-1:0] be_evt;
   logic [NumSubch-1:0][NumRanks-1:0] be_refresh_busy;
+  logic [NumSubch-1:0][NumBankSets-1:0] be_set_refresh_due;
+  logic [NumSubch-1:0][NumBankSets-1:0] be_set_refresh_busy;
+  logic [NumSubch-1:0][NumBankSets-1:0] be_set_idle;
   logic [NumSubch-1:0] be_idle;
 
   // Home node, driven and sampled through the environment
@@ -109,6 +112,9 @@ module lmf_tb;
     assign be_evt_valid[subch] = be.evt_valid;
     assign be_evt[subch] = be.evt;
     assign be_refresh_busy[subch] = be.refresh_busy;
+    assign be_set_refresh_due[subch] = be.set_refresh_due;
+    assign be_set_refresh_busy[subch] = be.set_refresh_busy;
+    assign be.set_idle = be_set_idle[subch];
     assign be_idle[subch] = be.idle;
   end
 
@@ -121,52 +127,55 @@ module lmf_tb;
   `define LMF_DUT lmf_top
 `endif
   `LMF_DUT dut (
-      .clk              (clk),
-      .rst_n            (sys.rst_n),
-      .axi_aw           (axi_aw),
-      .axi_awvalid      (axi_awvalid),
-      .axi_awready      (axi_awready),
-      .axi_w            (axi_w),
-      .axi_wvalid       (axi_wvalid),
-      .axi_wready       (axi_wready),
-      .axi_b            (axi_b),
-      .axi_bvalid       (axi_bvalid),
-      .axi_bready       (axi_bready),
-      .axi_ar           (axi_ar),
-      .axi_arvalid      (axi_arvalid),
-      .axi_arready      (axi_arready),
-      .axi_r            (axi_r),
-      .axi_rvalid       (axi_rvalid),
-      .axi_rready       (axi_rready),
-      .coh_req_valid    (coh_req_valid),
-      .coh_req          (coh_req),
-      .coh_credit_grant (coh_credit_grant),
-      .coh_credit_return(coh_credit_return),
-      .coh_quiesce_req  (coh_quiesce_req),
-      .coh_rsp_valid    (coh_rsp_valid),
-      .coh_rsp          (coh_rsp),
-      .be_cmd_valid     (be_cmd_valid),
-      .be_cmd           (be_cmd),
-      .be_cmd_credit    (be_cmd_credit),
-      .be_ret_valid     (be_ret_valid),
-      .be_ret           (be_ret),
-      .be_evt_valid     (be_evt_valid),
-      .be_evt           (be_evt),
-      .be_refresh_busy  (be_refresh_busy),
-      .be_idle          (be_idle),
-      .psel             (apb.psel),
-      .penable          (apb.penable),
-      .pwrite           (apb.pwrite),
-      .paddr            (apb.paddr),
-      .pwdata           (apb.pwdata),
-      .pstrb            (apb.pstrb),
-      .pprot            (apb.pprot),
-      .prdata           (apb.prdata),
-      .pready           (apb.pready),
-      .pslverr          (apb.pslverr),
-      .irq              (apb.irq),
-      .admit_evt        (evt.admit_evt),
-      .pick_evt         (evt.pick_evt)
+      .clk                (clk),
+      .rst_n              (sys.rst_n),
+      .axi_aw             (axi_aw),
+      .axi_awvalid        (axi_awvalid),
+      .axi_awready        (axi_awready),
+      .axi_w              (axi_w),
+      .axi_wvalid         (axi_wvalid),
+      .axi_wready         (axi_wready),
+      .axi_b              (axi_b),
+      .axi_bvalid         (axi_bvalid),
+      .axi_bready         (axi_bready),
+      .axi_ar             (axi_ar),
+      .axi_arvalid        (axi_arvalid),
+      .axi_arready        (axi_arready),
+      .axi_r              (axi_r),
+      .axi_rvalid         (axi_rvalid),
+      .axi_rready         (axi_rready),
+      .coh_req_valid      (coh_req_valid),
+      .coh_req            (coh_req),
+      .coh_credit_grant   (coh_credit_grant),
+      .coh_credit_return  (coh_credit_return),
+      .coh_quiesce_req    (coh_quiesce_req),
+      .coh_rsp_valid      (coh_rsp_valid),
+      .coh_rsp            (coh_rsp),
+      .be_cmd_valid       (be_cmd_valid),
+      .be_cmd             (be_cmd),
+      .be_cmd_credit      (be_cmd_credit),
+      .be_ret_valid       (be_ret_valid),
+      .be_ret             (be_ret),
+      .be_evt_valid       (be_evt_valid),
+      .be_evt             (be_evt),
+      .be_refresh_busy    (be_refresh_busy),
+      .be_set_refresh_due (be_set_refresh_due),
+      .be_set_refresh_busy(be_set_refresh_busy),
+      .be_set_idle        (be_set_idle),
+      .be_idle            (be_idle),
+      .psel               (apb.psel),
+      .penable            (apb.penable),
+      .pwrite             (apb.pwrite),
+      .paddr              (apb.paddr),
+      .pwdata             (apb.pwdata),
+      .pstrb              (apb.pstrb),
+      .pprot              (apb.pprot),
+      .prdata             (apb.prdata),
+      .pready             (apb.pready),
+      .pslverr            (apb.pslverr),
+      .irq                (apb.irq),
+      .admit_evt          (evt.admit_evt),
+      .pick_evt           (evt.pick_evt)
   );
 
   // Probe admission and the read splitters of the RTL

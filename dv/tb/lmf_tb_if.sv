@@ -53,15 +53,18 @@ interface lmf_be_if (
 );
   import lmf_pkg::*;
 
-  logic                   cmd_valid;
-  be_cmd_t                cmd;
-  logic                   cmd_credit = 1'b0;
-  logic                   ret_valid = 1'b0;
-  be_ret_t                ret;
-  logic                   evt_valid = 1'b0;
-  be_evt_t                evt;
-  logic    [NumRanks-1:0] refresh_busy = '0;
-  logic                   idle = 1'b1;
+  logic                      cmd_valid;
+  be_cmd_t                   cmd;
+  logic                      cmd_credit = 1'b0;
+  logic                      ret_valid = 1'b0;
+  be_ret_t                   ret;
+  logic                      evt_valid = 1'b0;
+  be_evt_t                   evt;
+  logic    [   NumRanks-1:0] refresh_busy = '0;
+  logic    [NumBankSets-1:0] set_refresh_due = '0;
+  logic    [NumBankSets-1:0] set_refresh_busy = '0;
+  logic    [NumBankSets-1:0] set_idle;
+  logic                      idle = 1'b1;
 endinterface
 
 interface lmf_apb_if (
