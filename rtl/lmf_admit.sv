@@ -35,9 +35,10 @@ module lmf_admit
     input  line_req_t                   coh_req,
     output logic                        coh_req_pop,
 
-    // Hazard lookup in the admission cycle
-    output lookup_t        lookup,
-    input  lookup_result_t lookup_result,
+    // Hazard lookup in the admission cycle, and the bank set it names
+    output lookup_t                          lookup,
+    input  lookup_result_t                   lookup_result,
+    output logic           [NumBankSets-1:0] lookup_set,
 
     // Per-bank AXI cap
     input logic [NumBanks-1:0] bank_full,
@@ -96,6 +97,9 @@ module lmf_admit
   logic                                         forwarded;
   logic                                         take_entry;
   logic                                         take_rob_line;
+  bank_set_t                                    coh_set;
+  bank_set_t [ NumAxiPorts-1:0]                 read_set;
+  bank_set_t [ NumAxiPorts-1:0]                 write_set;
 
   // Register the class allowance for the next cycle
   lmf_admit_class u_class (
@@ -241,6 +245,22 @@ module lmf_admit
     lookup.id     = winner_req.id;
     lookup.nonmod = winner_req.nonmod;
     lookup.entry  = free_entry;
+  end
+
+  // Decode the set of each head, then take the popped one. The heads are registered, so only
+  // the pops are late here.
+  always_comb begin
+    coh_set = bank_set_of(bank_of(coh_req.dram));
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      read_set[port]  = bank_set_of(bank_of(rd_req[port].dram));
+      write_set[port] = bank_set_of(bank_of(wr_req[port].dram));
+    end
+    lookup_set = '0;
+    if (coh_req_pop) lookup_set[coh_set] = 1'b1;
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      if (rd_req_pop[port]) lookup_set[read_set[port]] = 1'b1;
+      if (wr_req_pop[port]) lookup_set[write_set[port]] = 1'b1;
+    end
   end
 
   assign merged        = commit && winner_req.write && lookup_result.merge;

@@ -17,9 +17,11 @@ module lmf_bank_track
     input logic [3:0] bank_gap,
 
     // Back-end status
-    input logic                   be_evt_valid,
-    input be_evt_t                be_evt,
-    input logic    [NumRanks-1:0] be_refresh_busy,
+    input logic                      be_evt_valid,
+    input be_evt_t                   be_evt,
+    input logic    [   NumRanks-1:0] be_refresh_busy,
+    input logic    [NumBankSets-1:0] be_set_refresh_due,
+    input logic    [NumBankSets-1:0] be_set_refresh_busy,
 
     // Pool changes
     // Only the DRAM coordinates and source of a new entry are kept, and only the entry and
@@ -33,6 +35,8 @@ module lmf_bank_track
     output logic [PoolEntries-1:0] entry_row_hit,
     output logic [PoolEntries-1:0] entry_bank_ready,
     output logic [PoolEntries-1:0] entry_last,
+    output logic [PoolEntries-1:0] entry_due,
+    output logic [PoolEntries-1:0] entry_admitted_due,
     output logic [   NumBanks-1:0] bank_full
 );
 
@@ -40,38 +44,43 @@ module lmf_bank_track
   localparam int unsigned BankInRankWidth = BankGroupWidth + BankWidth;
 
   // Bank shadow
-  logic  [   NumBanks-1:0]                 row_open;
-  row_t                                    open_row       [   NumBanks];
-  logic  [   NumBanks-1:0][ BusyWidth-1:0] ready_count;
-  logic  [   NumBanks-1:0]                 bank_ready;
-  logic  [   NumRanks-1:0]                 refresh_busy_q;
+  logic      [   NumBanks-1:0]                 row_open;
+  row_t                                        open_row       [   NumBanks];
+  logic      [   NumBanks-1:0][ BusyWidth-1:0] ready_count;
+  logic      [   NumBanks-1:0]                 bank_ready;
+  logic      [   NumRanks-1:0]                 refresh_busy_q;
+  logic      [NumBankSets-1:0]                 set_busy_q;
+  logic      [NumBankSets-1:0]                 set_due_q;
 
   // Entry state
-  logic  [PoolEntries-1:0]                 entry_valid;
-  logic  [PoolEntries-1:0]                 entry_axi;
-  bank_t                                   entry_bank     [PoolEntries];
-  row_t                                    entry_row      [PoolEntries];
-  logic  [PoolEntries-1:0]                 row_hit;
+  logic      [PoolEntries-1:0]                 entry_valid;
+  logic      [PoolEntries-1:0]                 entry_axi;
+  bank_t                                       entry_bank     [PoolEntries];
+  row_t                                        entry_row      [PoolEntries];
+  logic      [PoolEntries-1:0]                 row_hit;
+  logic      [PoolEntries-1:0]                 admitted_due;
 
   // Bank counts
-  logic  [   NumBanks-1:0][CountWidth-1:0] bank_count;
-  logic  [   NumBanks-1:0][CountWidth-1:0] bank_axi_count;
-  logic  [   NumBanks-1:0]                 alloc_to_bank;
-  logic  [   NumBanks-1:0]                 pick_from_bank;
-  logic  [   NumBanks-1:0]                 bank_single;
+  logic      [   NumBanks-1:0][CountWidth-1:0] bank_count;
+  logic      [   NumBanks-1:0][CountWidth-1:0] bank_axi_count;
+  logic      [   NumBanks-1:0]                 alloc_to_bank;
+  logic      [   NumBanks-1:0]                 pick_from_bank;
+  logic      [   NumBanks-1:0]                 bank_single;
 
-  bank_t                                   event_bank;
-  bank_t                                   alloc_bank;
-  bank_t                                   pick_bank;
-  logic                                    alloc_take;
-  logic                                    alloc_axi;
-  logic                                    alloc_hit_now;
-  logic                                    alloc_hit_next;
-  logic                                    pick_axi;
-  logic                                    pick_mark;
+  bank_t                                       event_bank;
+  bank_t                                       alloc_bank;
+  bank_set_t                                   alloc_set;
+  bank_t                                       pick_bank;
+  logic                                        alloc_take;
+  logic                                        alloc_axi;
+  logic                                        alloc_hit_now;
+  logic                                        alloc_hit_next;
+  logic                                        pick_axi;
+  logic                                        pick_mark;
 
   assign event_bank = {be_evt.rank, be_evt.bank_group, be_evt.bank};
   assign alloc_bank = bank_of(alloc.req.dram);
+  assign alloc_set  = bank_set_of(alloc_bank);
   assign alloc_take = alloc.valid && !alloc.merged;
   assign alloc_axi  = alloc.req.source != SourceCoh;
   assign pick_bank  = pick.bank;
@@ -92,8 +101,12 @@ module lmf_bank_track
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refresh_busy_q <= '0;
+      set_busy_q     <= '0;
+      set_due_q      <= '0;
     end else begin
       refresh_busy_q <= be_refresh_busy;
+      set_busy_q     <= be_set_refresh_busy;
+      set_due_q      <= be_set_refresh_due;
     end
   end
 
@@ -123,6 +136,7 @@ module lmf_bank_track
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       bank_ready[bank] = (ready_count[bank] == '0) && !refresh_busy_q[bank>>BankInRankWidth] &&
+          !set_busy_q[bank_set_of(bank_t'(bank))] &&
           !(pick_mark && (pick_bank == bank_t'(bank)) && (bank_gap != '0));
     end
   end
@@ -174,6 +188,22 @@ module lmf_bank_track
     if (alloc_take) entry_row[alloc.entry] <= alloc.req.dram.row;
   end
 
+  // Note the entries admitted while their set was due. A new entry takes the level of its lookup
+  // cycle, and every entry of a set loses the bit once the set's level has been seen low.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted_due <= '0;
+    end else begin
+      for (int entry = 0; entry < PoolEntries; entry++) begin
+        if (alloc_take && (alloc.entry == entry_t'(entry))) begin
+          admitted_due[entry] <= set_due_q[alloc_set];
+        end else if (!set_due_q[bank_set_of(entry_bank[entry])]) begin
+          admitted_due[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Count entries per bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,13 +250,17 @@ module lmf_bank_track
   always_comb begin
     for (int entry = 0; entry < PoolEntries; entry++) begin
       if (alloc_take && (alloc.entry == entry_t'(entry))) begin
-        entry_bank_ready[entry] = bank_ready[alloc_bank];
-        entry_row_hit[entry]    = alloc_hit_now;
-        entry_last[entry]       = bank_single[alloc_bank];
+        entry_bank_ready[entry]   = bank_ready[alloc_bank];
+        entry_row_hit[entry]      = alloc_hit_now;
+        entry_last[entry]         = bank_single[alloc_bank];
+        entry_due[entry]          = set_due_q[alloc_set];
+        entry_admitted_due[entry] = set_due_q[alloc_set];
       end else begin
-        entry_bank_ready[entry] = bank_ready[entry_bank[entry]];
-        entry_row_hit[entry]    = row_hit[entry];
-        entry_last[entry]       = bank_single[entry_bank[entry]];
+        entry_bank_ready[entry]   = bank_ready[entry_bank[entry]];
+        entry_row_hit[entry]      = row_hit[entry];
+        entry_last[entry]         = bank_single[entry_bank[entry]];
+        entry_due[entry]          = set_due_q[bank_set_of(entry_bank[entry])];
+        entry_admitted_due[entry] = admitted_due[entry];
       end
     end
   end
@@ -306,6 +340,7 @@ module lmf_bank_track
   a_count_total :
   assert property (@(posedge clk) disable iff (!rst_n) count_total == $countones(entry_valid))
   else $error("bank counts disagree with the valid entries");
+
 `endif
 
 endmodule

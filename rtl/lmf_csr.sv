@@ -104,7 +104,7 @@ module lmf_csr
 
   // Identification
   localparam word_t IdValue = 32'h4C4D_4645;
-  localparam word_t VersionValue = 32'h0002_0000;
+  localparam word_t VersionValue = 32'h0002_0001;
 
   // Error status bits
   localparam int unsigned NumErrBits = 8;
@@ -262,6 +262,7 @@ module lmf_csr
       RegSchedBank: begin
         word[3:0]  = regs.bank_gap;
         word[15:8] = regs.starve_threshold;
+        word[16]   = regs.refresh_aware;
       end
       default: word = '0;
     endcase
@@ -388,6 +389,7 @@ module lmf_csr
       RegSchedBank: begin
         next.bank_gap = word[3:0];
         next.starve_threshold = word[15:8];
+        next.refresh_aware = word[16];
       end
       default: next = regs;
     endcase

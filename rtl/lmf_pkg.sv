@@ -377,6 +377,7 @@ package lmf_pkg;
     logic [3:0]  bank_gap;
     logic [7:0]  starve_threshold;
     logic [11:0] wait_limit;
+    logic        refresh_aware;
   } sched_regs_t;
 
   typedef struct packed {logic [NumAxiPorts-1:0][3:0] rt_qos_level;} port_regs_t;
@@ -430,6 +431,7 @@ package lmf_pkg;
     regs.bank_gap = 4'd4;
     regs.starve_threshold = 8'd16;
     regs.wait_limit = 12'd512;
+    regs.refresh_aware = 1'b0;
     return regs;
   endfunction
 

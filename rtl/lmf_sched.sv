@@ -31,6 +31,11 @@ module lmf_sched
     input logic [PoolEntries-1:0] qos_urgent,
     input logic [PoolEntries-1:0] marked,
     input logic [EntryWidth:0]    raw_blocked_reads,
+    input logic [PoolEntries-1:0] entry_due,
+    input logic [PoolEntries-1:0] entry_admitted_due,
+
+    // Sets looked up by admission this cycle
+    input logic [NumBankSets-1:0] lookup_set,
 
     // Credits
     input logic be_open,
@@ -54,9 +59,10 @@ module lmf_sched
     output line_data_t fwd_data,
 
     // Status
-    output pick_evt_t pick_evt,
-    output mode_e     mode,
-    output logic      empty
+    output pick_evt_t                   pick_evt,
+    output mode_e                       mode,
+    output logic                        empty,
+    output logic      [NumBankSets-1:0] set_idle
 );
 
   localparam int unsigned NumTiers = 4;
@@ -88,7 +94,13 @@ module lmf_sched
   logic       [PoolEntries-1:0]                  pickable_write;
   logic                                          read_pending;
   logic                                          write_pending;
-  logic       [PoolEntries-1:0]                  eligible;
+  logic       [PoolEntries-1:0]                  wait_counted;
+  logic       [PoolEntries-1:0]                  due_held;
+  logic       [PoolEntries-1:0]                  held_last;
+  logic       [PoolEntries-1:0]                  held_before;
+  logic       [PoolEntries-1:0]                  set_counted;
+  bank_set_t  [PoolEntries-1:0]                  now_set;
+  logic       [NumBankSets-1:0]                  set_busy;
   logic       [PoolEntries-1:0]                  qualified;
   tier_e      [PoolEntries-1:0]                  qualified_tier;
   logic       [PoolEntries-1:0]                  qualified_starving;
@@ -200,7 +212,7 @@ module lmf_sched
       .entry_bank      (entry_bank),
       .entry_forwarded (entry_forwarded),
       .older           (older),
-      .eligible        (eligible),
+      .eligible        (wait_counted),
       .now_valid       (now_valid),
       .bank_picked     (last_pick_bank),
       .bank_pick_entry (pick.entry),
@@ -219,6 +231,7 @@ module lmf_sched
       .clk               (clk),
       .rst_n             (rst_n),
       .mode              (mode),
+      .refresh_aware     (sched_regs.refresh_aware),
       .entry_valid       (now_valid),
       .entry_write       (now_write),
       .entry_forwarded   (now_forwarded),
@@ -233,15 +246,52 @@ module lmf_sched
       .qos_urgent        (qos_urgent),
       .starve_urgent     (starve_count_urgent),
       .wait_urgent       (wait_urgent),
+      .entry_due         (entry_due),
+      .entry_admitted_due(entry_admitted_due),
       .pickable_write    (pickable_write),
       .read_pending      (read_pending),
       .write_pending     (write_pending),
-      .eligible          (eligible),
+      .due_held          (due_held),
+      .wait_counted      (wait_counted),
       .qualified         (qualified),
       .qualified_tier    (qualified_tier),
       .qualified_starving(qualified_starving),
       .qualified_row_hit (qualified_row_hit)
   );
+
+  // Keep the hold of the last two cycles. An entry being allocated reads as not held before.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_last   <= '0;
+      held_before <= '0;
+    end else begin
+      held_last   <= due_held;
+      held_before <= held_last & ~alloc_hit;
+    end
+  end
+
+  // Find the sets that still have work. An entry stops counting once it has been held for three
+  // cycles in a row, the last of them this one.
+  always_comb begin
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      now_set[entry] = alloc_hit[entry] ? bank_set_of(bank_of(alloc.req.dram)) :
+          bank_set_of(entry_bank[entry]);
+      set_counted[entry] = now_valid[entry] && !now_forwarded[entry] &&
+          !(due_held[entry] && held_last[entry] && held_before[entry] && !alloc_hit[entry]);
+    end
+    set_busy = lookup_set;
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      if (set_counted[entry]) set_busy[now_set[entry]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_idle <= '0;
+    end else begin
+      set_idle <= ~set_busy;
+    end
+  end
 
   // Read and write modes
   lmf_sched_mode u_mode (
@@ -581,6 +631,7 @@ module lmf_sched
     $error(
         "marked entry %0d picked from tier %0d", $sampled(pick_now.entry), $sampled(pick_now.tier)
     );
+
 `endif
 
 endmodule

@@ -4,9 +4,13 @@ module lmf_sched_qualify
   import lmf_pkg::*;
 (
     input logic clk,
+    // The assertions use the asynchronous reset as their disable condition.
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     input mode_e mode,
+    input logic  refresh_aware,
 
     // Entries, including the one being allocated
     input logic   [PoolEntries-1:0] entry_valid,
@@ -25,6 +29,8 @@ module lmf_sched_qualify
     input logic [PoolEntries-1:0] qos_urgent,
     input logic [PoolEntries-1:0] starve_urgent,
     input logic [PoolEntries-1:0] wait_urgent,
+    input logic [PoolEntries-1:0] entry_due,
+    input logic [PoolEntries-1:0] entry_admitted_due,
 
     // Mode inputs
     output logic [PoolEntries-1:0] pickable_write,
@@ -32,7 +38,8 @@ module lmf_sched_qualify
     output logic                   write_pending,
 
     // This cycle's result and its registered copy
-    output logic  [PoolEntries-1:0] eligible,
+    output logic  [PoolEntries-1:0] due_held,
+    output logic  [PoolEntries-1:0] wait_counted,
     output logic  [PoolEntries-1:0] qualified,
     output tier_e [PoolEntries-1:0] qualified_tier,
 
@@ -50,25 +57,42 @@ module lmf_sched_qualify
   logic  [PoolEntries-1:0] ready;
   logic  [PoolEntries-1:0] mode_allowed;
   logic  [PoolEntries-1:0] row_hit;
+  logic  [PoolEntries-1:0] eligible;
+  logic  [PoolEntries-1:0] mode_kind;
+  logic  [PoolEntries-1:0] due_exempt;
   logic  [PoolEntries-1:0] starving_ready;
   logic  [PoolEntries-1:0] holdable_hit;
   logic  [PoolEntries-1:0] qualify_ok;
   tier_e [PoolEntries-1:0] tier;
+
+  // Hold back the entries of a due set. A row hit admitted before the set fell due goes on
+  // only while it could be picked now, so that a row hit that waits keeps the set busy no longer
+  // than a row miss. The mode term uses the registered mode alone, because the pending counts
+  // are formed from the hold.
+  always_comb begin
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      starving[entry] = starve_urgent[entry] && !entry_forwarded[entry];
+      urgent[entry] = starving[entry] || wait_urgent[entry] || qos_urgent[entry];
+      coherent[entry] = entry_class[entry] == ClassCoh || marked[entry];
+      mode_kind[entry] = entry_write[entry] == (mode == ModeWrite);
+      due_exempt[entry] = entry_row_hit[entry] && !entry_admitted_due[entry] && !blocked[entry] &&
+          mode_kind[entry];
+      due_held[entry] = refresh_aware && entry_valid[entry] && entry_due[entry] &&
+          !urgent[entry] && !coherent[entry] && !entry_forwarded[entry] && !due_exempt[entry];
+    end
+  end
 
   // Sort out what could be picked, ignoring the mode
   always_comb begin
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
       data_ready[entry] = !entry_write[entry] || (data_complete[entry] && !merge_pending[entry]);
       pickable_write[entry] = entry_valid[entry] && entry_write[entry] && !blocked[entry] &&
-          !pinned[entry] && data_ready[entry];
+          !pinned[entry] && data_ready[entry] && !due_held[entry];
       pickable_read[entry] = entry_valid[entry] && !entry_write[entry] &&
-          !entry_forwarded[entry] && !blocked[entry];
+          !entry_forwarded[entry] && !blocked[entry] && !due_held[entry];
       ready_but_data[entry] = entry_valid[entry] && !blocked[entry] && !pinned[entry] &&
           (entry_bank_ready[entry] || entry_forwarded[entry]);
       ready[entry] = ready_but_data[entry] && data_ready[entry];
-      starving[entry] = starve_urgent[entry] && !entry_forwarded[entry];
-      urgent[entry] = starving[entry] || wait_urgent[entry] || qos_urgent[entry];
-      coherent[entry] = entry_class[entry] == ClassCoh || marked[entry];
       row_hit[entry] = entry_forwarded[entry] || entry_row_hit[entry];
     end
   end
@@ -96,12 +120,16 @@ module lmf_sched_qualify
       starving_ready[entry] = starving[entry] && ready[entry];
       holdable_hit[entry] = entry_valid[entry] && !urgent[entry] && !entry_forwarded[entry] &&
           entry_row_hit[entry];
-      eligible[entry] = ready[entry] && mode_allowed[entry];
+      eligible[entry] = ready[entry] && mode_allowed[entry] && !due_held[entry];
     end
   end
 
+  // Count the wait of a held entry whatever the mode, so that it turns urgent even while its
+  // set stays due and the other mode runs
+  assign wait_counted = eligible | (ready & due_held);
+
   // Qualify without waiting for write data, which the select stage checks
-  assign qualify_ok = ready_but_data & mode_allowed;
+  assign qualify_ok   = ready_but_data & mode_allowed & ~due_held;
 
   // Rank each entry
   always_comb begin
@@ -132,5 +160,6 @@ module lmf_sched_qualify
       qualified_row_hit  <= holdable_hit;
     end
   end
+
 
 endmodule

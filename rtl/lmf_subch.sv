@@ -88,6 +88,10 @@ module lmf_subch
   logic           [PoolEntries-1:0] all_bytes;
   logic           [PoolEntries-1:0] entry_row_hit;
   logic           [PoolEntries-1:0] entry_bank_ready;
+  logic           [PoolEntries-1:0] entry_due;
+  logic           [PoolEntries-1:0] entry_admitted_due;
+  logic           [NumBankSets-1:0] lookup_set;
+  logic           [NumBankSets-1:0] set_idle;
   logic                             wbuf_rd_valid;
   entry_t                           wbuf_rd_entry;
   line_data_t                       wbuf_rd_data;
@@ -119,6 +123,7 @@ module lmf_subch
       .coh_req_pop(coh_req_pop),
       .lookup(lookup),
       .lookup_result(lookup_result),
+      .lookup_set(lookup_set),
       .bank_full(bank_full),
       .pick(pick),
       .rob_free_valid(rob_free_valid),
@@ -190,11 +195,15 @@ module lmf_subch
       .be_evt_valid(be_evt_valid),
       .be_evt(be_evt),
       .be_refresh_busy(be_refresh_busy),
+      .be_set_refresh_due(be_set_refresh_due),
+      .be_set_refresh_busy(be_set_refresh_busy),
       .alloc(alloc),
       .pick(pick),
       .entry_row_hit(entry_row_hit),
       .entry_bank_ready(entry_bank_ready),
       .entry_last(entry_last),
+      .entry_due(entry_due),
+      .entry_admitted_due(entry_admitted_due),
       .bank_full(bank_full)
   );
 
@@ -220,6 +229,9 @@ module lmf_subch
       .qos_urgent(qos_urgent),
       .marked(marked),
       .raw_blocked_reads(raw_blocked_reads),
+      .entry_due(entry_due),
+      .entry_admitted_due(entry_admitted_due),
+      .lookup_set(lookup_set),
       .be_open(be_open),
       .be_cmd_credit(be_cmd_credit),
       .fwd_credit_return(fwd_credit_return),
@@ -237,7 +249,8 @@ module lmf_subch
       .fwd_data(fwd_data),
       .pick_evt(pick_evt),
       .mode(mode),
-      .empty(sched_empty)
+      .empty(sched_empty),
+      .set_idle(set_idle)
   );
 
   // Admit event
@@ -257,12 +270,8 @@ module lmf_subch
 
   assign empty = pool_empty && sched_empty;
 
-  // Same-bank refresh levels, not yet used
-  assign be_set_idle = '0;
+  // Drop a set's idle flag in the cycle of its lookup too
+  assign be_set_idle = set_idle & ~lookup_set;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_set_refresh;
-  assign unused_set_refresh = ^{be_set_refresh_due, be_set_refresh_busy};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -44,6 +44,7 @@ module lmf_sched_tb #(
   pick_evt_t                     pick_evt;
   mode_e                         mode;
   logic                          empty;
+  logic        [NumBankSets-1:0] set_idle;
 
   lmf_sched #(
       .Cfg  (Cfg),
@@ -63,6 +64,9 @@ module lmf_sched_tb #(
       .qos_urgent       (qos_urgent),
       .marked           (marked),
       .raw_blocked_reads(raw_blocked_reads),
+      .entry_due        ('0),
+      .entry_admitted_due('0),
+      .lookup_set       ('0),
       .be_open          (be_open),
       .be_cmd_credit    (be_cmd_credit),
       .fwd_credit_return(fwd_credit_return),
@@ -80,7 +84,8 @@ module lmf_sched_tb #(
       .fwd_data         (fwd_data),
       .pick_evt         (pick_evt),
       .mode             (mode),
-      .empty            (empty)
+      .empty            (empty),
+      .set_idle         (set_idle)
   );
 
   // The select result has no port, so the bench compares it inside the design
