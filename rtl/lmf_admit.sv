@@ -371,6 +371,14 @@ module lmf_admit
   assert property (@(posedge clk) disable iff (!rst_n) merged |-> !entry_free[lookup_result.target])
   else $error("subchannel %0d merged into free entry %0d", Subch, lookup_result.target);
 
+  logic [NumBankSets-1:0] winner_set;
+  assign winner_set = commit ? NumBankSets'(1) << bank_set_of(bank_of(winner_req.dram)) : '0;
+
+  a_lookup_set :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_set == winner_set)
+  else
+    $error("subchannel %0d names sets %b for its lookup of set %b", Subch, lookup_set, winner_set);
+
   a_merge_or_forward :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit |-> !(lookup_result.merge && lookup_result.forward))

@@ -341,6 +341,51 @@ module lmf_bank_track
   assert property (@(posedge clk) disable iff (!rst_n) count_total == $countones(entry_valid))
   else $error("bank counts disagree with the valid entries");
 
+  // Keep the registered due levels of the last cycle and the busy levels of the last three
+  logic [NumBankSets-1:0] set_due_last;
+  logic [2:0][NumBankSets-1:0] set_busy_seen;
+  logic pick_set_was_busy;
+  logic [NumBankSets-1:0] set_bank_ready;
+  logic [PoolEntries-1:0] entry_due_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_due_last  <= '0;
+      set_busy_seen <= '0;
+    end else begin
+      set_due_last  <= set_due_q;
+      set_busy_seen <= {set_busy_seen[1:0], set_busy_q};
+    end
+  end
+
+  always_comb begin
+    pick_set_was_busy = set_busy_seen[2][bank_set_of(pick_bank)];
+    set_bank_ready = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (bank_ready[bank]) set_bank_ready[bank_set_of(bank_t'(bank))] = 1'b1;
+    end
+    for (int entry = 0; entry < PoolEntries; entry++) begin
+      entry_due_last[entry] = set_due_last[bank_set_of(entry_bank[entry])];
+    end
+  end
+
+  // A pick event follows its qualify cycle by three cycles
+  a_pick_set_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_mark |-> !pick_set_was_busy)
+  else $error("pick of entry %0d qualified while its set was in refresh", pick.entry);
+
+  a_busy_set_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (set_busy_q & set_bank_ready) == '0)
+  else $error("banks of sets %b ready while in refresh", set_busy_q & set_bank_ready);
+
+  a_admitted_due_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (entry_valid & admitted_due & ~entry_due_last) == '0)
+  else
+    $error(
+        "entries %h count as admitted while due after the level of their set fell",
+        entry_valid & admitted_due & ~entry_due_last
+    );
 `endif
 
 endmodule

@@ -632,6 +632,45 @@ module lmf_sched
         "marked entry %0d picked from tier %0d", $sampled(pick_now.entry), $sampled(pick_now.tier)
     );
 
+  // Qualify saw the due holds of two cycles before the select
+  logic [PoolEntries-1:0] due_held_last;
+  logic [PoolEntries-1:0] due_held_at_qualify;
+
+  always_ff @(posedge clk) begin
+    due_held_last       <= due_held;
+    due_held_at_qualify <= due_held_last;
+  end
+
+  held_not_picked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_now.valid |-> !due_held_at_qualify[pick_now.entry])
+  else $error("pick of entry %0d, which was held by a due refresh", $sampled(pick_now.entry));
+
+  // A set reads busy from its lookup to the cycle of its command
+  logic [NumBankSets-1:0] lookup_set_last;
+  logic select_set_idle;
+  logic command_set_idle;
+
+  always_ff @(posedge clk) lookup_set_last <= lookup_set;
+
+  assign select_set_idle  = set_idle[bank_set_of(pick_now.bank)];
+  assign command_set_idle = set_idle[bank_set_of(pick.bank)];
+
+  set_busy_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) (set_idle & lookup_set_last) == '0)
+  else $error("set idle %b in the cycle after a lookup of %b", set_idle, lookup_set_last);
+
+  set_busy_at_select :
+  assert property (@(posedge clk) disable iff (!rst_n) spend_be |-> !select_set_idle)
+  else $error("set of entry %0d idle in its select cycle", $sampled(pick_now.entry));
+
+  set_busy_at_command :
+  assert property (@(posedge clk) disable iff (!rst_n) last_pick_bank |-> !command_set_idle)
+  else $error("set of entry %0d idle in the cycle of its command", $sampled(pick.entry));
+
+  set_idle_in_reset :
+  assert property (@(posedge clk) !rst_n |-> set_idle == '0)
+  else $error("set idle %b in reset", set_idle);
 `endif
 
 endmodule

@@ -161,5 +161,29 @@ module lmf_sched_qualify
     end
   end
 
+  // Assertions
+`ifndef SYNTHESIS
+  held_not_qualified :
+  assert property (@(posedge clk) disable iff (!rst_n) (qualified & $past(due_held)) == '0)
+  else $error("entries %h qualified while held by a due refresh", $past(due_held) & qualified);
+
+  held_not_pickable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((pickable_write | pickable_read) & due_held) == '0)
+  else $error("entries %h held by a due refresh count as pickable", due_held);
+
+  held_only_when_aware :
+  assert property (@(posedge clk) disable iff (!rst_n) !refresh_aware |-> due_held == '0)
+  else $error("entries held by a due refresh with refresh awareness off");
+
+  held_never_urgent_or_coherent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (due_held & (urgent | coherent | entry_forwarded)) == '0)
+  else $error("urgent, coherent or forwarded entries %h held by a due refresh", due_held);
+
+  held_counts_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) (due_held & ready & ~wait_counted) == '0)
+  else $error("held entries %h that are ready do not count their wait", due_held & ready);
+`endif
 
 endmodule

@@ -273,5 +273,18 @@ module lmf_subch
   // Drop a set's idle flag in the cycle of its lookup too
   assign be_set_idle = set_idle & ~lookup_set;
 
+  // Assertions
+`ifndef SYNTHESIS
+  set_busy_at_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) (be_set_idle & lookup_set) == '0)
+  else $error("subchannel %0d set idle %b in the cycle of a lookup", Subch, be_set_idle);
+
+  logic command_set_idle;
+  assign command_set_idle = be_set_idle[bank_set_of(bank_of(be_cmd.dram))];
+
+  set_busy_at_command :
+  assert property (@(posedge clk) disable iff (!rst_n) be_cmd_valid |-> !command_set_idle)
+  else $error("subchannel %0d set idle in the cycle of a command", Subch);
+`endif
 
 endmodule
