@@ -40,13 +40,16 @@ module lmf_subch
     output logic     [NumSources-1:0] wbuf_wr_ready,
 
     // Back end
-    input  logic                   be_open,
-    output logic                   be_cmd_valid,
-    output be_cmd_t                be_cmd,
-    input  logic                   be_cmd_credit,
-    input  logic                   be_evt_valid,
-    input  be_evt_t                be_evt,
-    input  logic    [NumRanks-1:0] be_refresh_busy,
+    input  logic                      be_open,
+    output logic                      be_cmd_valid,
+    output be_cmd_t                   be_cmd,
+    input  logic                      be_cmd_credit,
+    input  logic                      be_evt_valid,
+    input  be_evt_t                   be_evt,
+    input  logic    [   NumRanks-1:0] be_refresh_busy,
+    input  logic    [NumBankSets-1:0] be_set_refresh_due,
+    input  logic    [NumBankSets-1:0] be_set_refresh_busy,
+    output logic    [NumBankSets-1:0] be_set_idle,
 
     // ROB
     input  logic       [1:0] rob_free_valid,
@@ -85,6 +88,10 @@ module lmf_subch
   logic           [PoolEntries-1:0] all_bytes;
   logic           [PoolEntries-1:0] entry_row_hit;
   logic           [PoolEntries-1:0] entry_bank_ready;
+  logic           [PoolEntries-1:0] entry_due;
+  logic           [PoolEntries-1:0] entry_admitted_due;
+  logic           [NumBankSets-1:0] lookup_set;
+  logic           [NumBankSets-1:0] set_idle;
   logic                             wbuf_rd_valid;
   entry_t                           wbuf_rd_entry;
   line_data_t                       wbuf_rd_data;
@@ -116,6 +123,7 @@ module lmf_subch
       .coh_req_pop(coh_req_pop),
       .lookup(lookup),
       .lookup_result(lookup_result),
+      .lookup_set(lookup_set),
       .bank_full(bank_full),
       .pick(pick),
       .rob_free_valid(rob_free_valid),
@@ -187,11 +195,15 @@ module lmf_subch
       .be_evt_valid(be_evt_valid),
       .be_evt(be_evt),
       .be_refresh_busy(be_refresh_busy),
+      .be_set_refresh_due(be_set_refresh_due),
+      .be_set_refresh_busy(be_set_refresh_busy),
       .alloc(alloc),
       .pick(pick),
       .entry_row_hit(entry_row_hit),
       .entry_bank_ready(entry_bank_ready),
       .entry_last(entry_last),
+      .entry_due(entry_due),
+      .entry_admitted_due(entry_admitted_due),
       .bank_full(bank_full)
   );
 
@@ -217,6 +229,9 @@ module lmf_subch
       .qos_urgent(qos_urgent),
       .marked(marked),
       .raw_blocked_reads(raw_blocked_reads),
+      .entry_due(entry_due),
+      .entry_admitted_due(entry_admitted_due),
+      .lookup_set(lookup_set),
       .be_open(be_open),
       .be_cmd_credit(be_cmd_credit),
       .fwd_credit_return(fwd_credit_return),
@@ -234,7 +249,8 @@ module lmf_subch
       .fwd_data(fwd_data),
       .pick_evt(pick_evt),
       .mode(mode),
-      .empty(sched_empty)
+      .empty(sched_empty),
+      .set_idle(set_idle)
   );
 
   // Admit event
@@ -253,5 +269,22 @@ module lmf_subch
   end
 
   assign empty = pool_empty && sched_empty;
+
+  // Drop a set's idle flag in the cycle of its lookup too
+  assign be_set_idle = set_idle & ~lookup_set;
+
+  // Assertions
+`ifndef SYNTHESIS
+  set_busy_at_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) (be_set_idle & lookup_set) == '0)
+  else $error("subchannel %0d set idle %b in the cycle of a lookup", Subch, be_set_idle);
+
+  logic command_set_idle;
+  assign command_set_idle = be_set_idle[bank_set_of(bank_of(be_cmd.dram))];
+
+  set_busy_at_command :
+  assert property (@(posedge clk) disable iff (!rst_n) be_cmd_valid |-> !command_set_idle)
+  else $error("subchannel %0d set idle in the cycle of a command", Subch);
+`endif
 
 endmodule
