@@ -24,6 +24,9 @@ package lmf_sched_ref_pkg;
     bit         row_hit[Entries];
     bit         qos_urgent[Entries];
     bit         marked[Entries];
+    bit         due[Entries];
+    bit         admitted_due[Entries];
+    bit         lookup_set[NumBankSets];
     int         raw_blocked_reads;
     bit         be_open;
     bit         be_cmd_credit;
@@ -46,16 +49,16 @@ package lmf_sched_ref_pkg;
     sched_regs_t regs;
 
     // Entries
-    bit          valid           [Entries];
-    longint      order           [Entries];
-    bit          write           [Entries];
-    bit          forwarded       [Entries];
-    int          source_entry    [Entries];
-    class_e      cls             [Entries];
-    dram_addr_t  dram            [Entries];
-    int          rob_line        [Entries];
-    int          starve          [Entries];
-    int          waited          [Entries];
+    bit          valid              [    Entries];
+    longint      order              [    Entries];
+    bit          write              [    Entries];
+    bit          forwarded          [    Entries];
+    int          source_entry       [    Entries];
+    class_e      cls                [    Entries];
+    dram_addr_t  dram               [    Entries];
+    int          rob_line           [    Entries];
+    int          starve             [    Entries];
+    int          waited             [    Entries];
     longint      next_order;
 
     // Mode
@@ -69,34 +72,43 @@ package lmf_sched_ref_pkg;
     int          fwd_credits;
 
     // Qualify results of the last two cycles, oldest first
-    bit          elig_history    [      2] [Entries];
-    tier_e       tier_history    [      2] [Entries];
-    longint      occupant_history[      2] [Entries];
+    bit          elig_history       [          2] [Entries];
+    tier_e       tier_history       [          2] [Entries];
+    longint      occupant_history   [          2] [Entries];
+    bit          held_history       [          2] [Entries];
+
+    // Set idle flags for the next cycle
+    bit          set_idle           [NumBankSets];
 
     // Starving entries and holdable row hits of last cycle's qualify
-    bit          starving_last   [Entries];
-    bit          holdable_last   [Entries];
+    bit          starving_last      [    Entries];
+    bit          holdable_last      [    Entries];
 
     // Bank picks with their cycle, and the pick whose bypass counting is due
-    longint      bank_pick_cycle [      $];
-    int          bank_pick_bank  [      $];
+    longint      bank_pick_cycle    [          $];
+    int          bank_pick_bank     [          $];
     ref_pick_t   last_pick;
     longint      last_pick_order;
 
     // Picks taken from a lower tier because the live state emptied the higher one
     int          fallbacks;
 
-    // This cycle's qualify result, and eligibility with write data for the wait counters
-    bit          elig_now        [Entries];
-    bit          elig_with_data  [Entries];
-    bit          starving_now    [Entries];
-    bit          holdable_now    [Entries];
-    tier_e       tier_now        [Entries];
-    longint      occupant_now    [Entries];
-    bit          view_valid      [Entries];
-    bit          view_write      [Entries];
-    bit          view_forwarded  [Entries];
-    class_e      view_cls        [Entries];
+    // This cycle's qualify result, due holds, wait counting and busy sets
+    bit          elig_now           [    Entries];
+    bit          starving_now       [    Entries];
+    bit          holdable_now       [    Entries];
+    tier_e       tier_now           [    Entries];
+    longint      occupant_now       [    Entries];
+    bit          held_now           [    Entries];
+    bit          wait_counts        [    Entries];
+    bit          set_busy_now       [NumBankSets];
+    int          pending_writes_now;
+    bit          read_pending_now;
+    bit          view_valid         [    Entries];
+    bit          view_write         [    Entries];
+    bit          view_forwarded     [    Entries];
+    class_e      view_cls           [    Entries];
+    dram_addr_t  view_dram          [    Entries];
 
     function new(lmf_cfg_t cfg, sched_regs_t regs);
       this.cfg  = cfg;
@@ -111,6 +123,8 @@ package lmf_sched_ref_pkg;
         waited[e] = 0;
         elig_history[0][e] = 0;
         elig_history[1][e] = 0;
+        held_history[0][e] = 0;
+        held_history[1][e] = 0;
         starving_last[e] = 0;
         holdable_last[e] = 0;
       end
@@ -125,11 +139,17 @@ package lmf_sched_ref_pkg;
       bank_pick_cycle.delete();
       bank_pick_bank.delete();
       last_pick.valid = 0;
+      foreach (set_idle[s]) set_idle[s] = 0;
     endfunction
 
     static function int bank_index(dram_addr_t address);
       return int'(address.rank) * NumBankGroups * NumBanksPerGroup +
           int'(address.bank_group) * NumBanksPerGroup + int'(address.bank);
+    endfunction
+
+    // A bank set is one rank and one value of the bank bits
+    static function int set_index(dram_addr_t address);
+      return int'(address.rank) * NumBanksPerGroup + int'(address.bank);
     endfunction
 
     // Write data as the select stage reads it, from the write buffer's register
@@ -150,12 +170,14 @@ package lmf_sched_ref_pkg;
       bit ready[Entries];
       bit urgent[Entries];
       bit starving[Entries];
+      bit coherent[Entries];
 
       foreach (valid[e]) begin
         view_valid[e]     = valid[e];
         view_write[e]     = write[e];
         view_forwarded[e] = forwarded[e];
         view_cls[e]       = cls[e];
+        view_dram[e]      = dram[e];
         occupant_now[e]   = order[e];
       end
       if (in.alloc_valid && !in.alloc_merged) begin
@@ -163,15 +185,8 @@ package lmf_sched_ref_pkg;
         view_write[in.alloc_entry]     = in.alloc_write;
         view_forwarded[in.alloc_entry] = in.alloc_forwarded && cfg.fwd_en;
         view_cls[in.alloc_entry]       = in.alloc_cls;
+        view_dram[in.alloc_entry]      = in.alloc_dram;
         occupant_now[in.alloc_entry]   = next_order;
-      end
-
-      read_pending  = 0;
-      write_pending = 0;
-      foreach (valid[e]) begin
-        if (!view_valid[e] || in.blocked[e]) continue;
-        if (view_write[e] && !in.pinned[e] && data_ready_now(e, 1, in)) write_pending = 1;
-        if (!view_write[e] && !view_forwarded[e]) read_pending = 1;
       end
 
       foreach (valid[e]) begin
@@ -179,25 +194,59 @@ package lmf_sched_ref_pkg;
             (view_forwarded[e] || in.bank_ready[e]);
         starving[e] = !view_forwarded[e] && starve[e] >= int'(regs.starve_threshold);
         urgent[e] = starving[e] || waited[e] >= int'(regs.wait_limit) || in.qos_urgent[e];
+        // An entry that a coherent request waits for is scheduled like one
+        coherent[e] = view_cls[e] == ClassCoh || in.marked[e];
         starving_now[e] = starving[e] && ready[e] && data_ready_now(e, view_write[e], in);
         holdable_now[e] = !urgent[e] && !view_forwarded[e] && in.row_hit[e];
       end
 
+      // Hold the entries of a due set, except a row hit from before the due level that could go now
+      foreach (valid[e]) begin
+        bit kind;
+        bit hit_goes;
+        kind = view_write[e] == (mode == ModeWrite);
+        hit_goes = in.row_hit[e] && !in.admitted_due[e] && !in.blocked[e] && kind;
+        held_now[e] = regs.refresh_aware && view_valid[e] && in.due[e] && !urgent[e] &&
+            !coherent[e] && !view_forwarded[e] && !hit_goes;
+      end
+
+      // Held entries count neither as pending reads nor as pickable writes
+      read_pending_now   = 0;
+      pending_writes_now = 0;
+      foreach (valid[e]) begin
+        if (!view_valid[e] || in.blocked[e] || held_now[e]) continue;
+        if (view_write[e] && !in.pinned[e] && data_ready_now(e, 1, in)) pending_writes_now++;
+        if (!view_write[e] && !view_forwarded[e]) read_pending_now = 1;
+      end
+      read_pending  = read_pending_now;
+      write_pending = pending_writes_now > 0;
+
       foreach (valid[e]) begin
         bit allowed;
-        bit coherent;
-        // An entry that a coherent request waits for is scheduled like one
-        coherent = view_cls[e] == ClassCoh || in.marked[e];
-        if (view_forwarded[e] || urgent[e] || coherent) allowed = 1;
+        if (view_forwarded[e] || urgent[e] || coherent[e]) allowed = 1;
         else if (view_write[e]) allowed = mode == ModeWrite || !read_pending;
         else allowed = mode == ModeRead || !write_pending;
         // Qualify does not wait for write data
-        elig_now[e] = ready[e] && allowed;
-        elig_with_data[e] = elig_now[e] && data_ready_now(e, view_write[e], in);
+        elig_now[e] = ready[e] && allowed && !held_now[e];
+        // A held entry counts its wait whenever only the hold and the mode keep it back
+        wait_counts[e] = ready[e] && data_ready_now(e, view_write[e], in) &&
+            (held_now[e] || allowed);
         if (urgent[e]) tier_now[e] = TierUrgent;
-        else if (coherent) tier_now[e] = TierCoh;
+        else if (coherent[e]) tier_now[e] = TierCoh;
         else if (view_forwarded[e] || in.row_hit[e]) tier_now[e] = TierHit;
         else tier_now[e] = TierRest;
+      end
+
+      // A set has work while it is looked up or one of its entries counts. An entry stops
+      // counting once it has been held this cycle and the two before, within its own occupancy.
+      foreach (set_busy_now[s]) set_busy_now[s] = in.lookup_set[s];
+      foreach (valid[e]) begin
+        bit held_three;
+        held_three = held_now[e] && held_history[1][e] &&
+            occupant_history[1][e] == occupant_now[e] && held_history[0][e] &&
+            occupant_history[0][e] == occupant_now[e];
+        if (view_valid[e] && !view_forwarded[e] && !held_three)
+          set_busy_now[set_index(view_dram[e])] = 1;
       end
     endfunction
 
@@ -259,18 +308,13 @@ package lmf_sched_ref_pkg;
       bit enter, leave;
 
       // Mode counts, from this cycle's view
-      pending_writes = 0;
-      read_pending   = 0;
-      foreach (valid[e]) begin
-        if (!view_valid[e] || in.blocked[e]) continue;
-        if (view_write[e] && !in.pinned[e] && data_ready_now(e, 1, in)) pending_writes++;
-        if (!view_write[e] && !view_forwarded[e]) read_pending = 1;
-      end
+      pending_writes = pending_writes_now;
+      read_pending = read_pending_now;
       write_pending = pending_writes > 0;
 
       // The mode unit counts the registered pick
-      write_picked  = last_pick.valid && last_pick.write;
-      read_picked   = last_pick.valid && !last_pick.write && !last_pick.forwarded;
+      write_picked = last_pick.valid && last_pick.write;
+      read_picked = last_pick.valid && !last_pick.write && !last_pick.forwarded;
       if (mode == ModeRead) begin
         enter = pending_writes + in.raw_blocked_reads >= int'(regs.write_high) ||
             (write_pending && !read_pending) ||
@@ -308,7 +352,7 @@ package lmf_sched_ref_pkg;
                 dram[e]
             ) == last_pick.bank && order[e] < last_pick_order && starve[e] < 255)
           starve[e]++;
-        if (elig_with_data[e] && waited[e] < 4095) waited[e]++;
+        if (wait_counts[e] && waited[e] < 4095) waited[e]++;
       end
 
       // Credits
@@ -360,9 +404,12 @@ package lmf_sched_ref_pkg;
       elig_history[0] = elig_history[1];
       tier_history[0] = tier_history[1];
       occupant_history[0] = occupant_history[1];
+      held_history[0] = held_history[1];
       elig_history[1] = elig_now;
       tier_history[1] = tier_now;
       occupant_history[1] = occupant_now;
+      held_history[1] = held_now;
+      foreach (set_idle[s]) set_idle[s] = !set_busy_now[s];
       starving_last = starving_now;
       holdable_last = holdable_now;
     endfunction

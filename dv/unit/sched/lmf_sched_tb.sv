@@ -25,6 +25,9 @@ module lmf_sched_tb #(
   logic        [PoolEntries-1:0] qos_urgent;
   logic        [PoolEntries-1:0] marked;
   logic        [   EntryWidth:0] raw_blocked_reads;
+  logic        [PoolEntries-1:0] entry_due;
+  logic        [PoolEntries-1:0] entry_admitted_due;
+  logic        [NumBankSets-1:0] lookup_set;
   logic                          be_open;
   logic                          be_cmd_credit;
   logic                          fwd_credit_return;
@@ -50,42 +53,42 @@ module lmf_sched_tb #(
       .Cfg  (Cfg),
       .Subch(Subch)
   ) dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .sched_regs       (sched_regs),
-      .alloc            (alloc),
-      .blocked          (blocked),
-      .pinned           (pinned),
-      .merge_pending    (merge_pending),
-      .data_complete    (data_complete),
-      .entry_bank_ready (entry_bank_ready),
-      .entry_row_hit    (entry_row_hit),
-      .entry_last       (entry_last),
-      .qos_urgent       (qos_urgent),
-      .marked           (marked),
-      .raw_blocked_reads(raw_blocked_reads),
-      .entry_due        ('0),
-      .entry_admitted_due('0),
-      .lookup_set       ('0),
-      .be_open          (be_open),
-      .be_cmd_credit    (be_cmd_credit),
-      .fwd_credit_return(fwd_credit_return),
-      .pick             (pick),
-      .select_candidate (select_candidate),
-      .starve_urgent    (starve_urgent),
-      .wbuf_rd_valid    (wbuf_rd_valid),
-      .wbuf_rd_entry    (wbuf_rd_entry),
-      .wbuf_rd_data     (wbuf_rd_data),
-      .wbuf_rd_mask     (wbuf_rd_mask),
-      .be_cmd_valid     (be_cmd_valid),
-      .be_cmd           (be_cmd),
-      .fwd_valid        (fwd_valid),
-      .fwd_line         (fwd_line),
-      .fwd_data         (fwd_data),
-      .pick_evt         (pick_evt),
-      .mode             (mode),
-      .empty            (empty),
-      .set_idle         (set_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sched_regs        (sched_regs),
+      .alloc             (alloc),
+      .blocked           (blocked),
+      .pinned            (pinned),
+      .merge_pending     (merge_pending),
+      .data_complete     (data_complete),
+      .entry_bank_ready  (entry_bank_ready),
+      .entry_row_hit     (entry_row_hit),
+      .entry_last        (entry_last),
+      .qos_urgent        (qos_urgent),
+      .marked            (marked),
+      .raw_blocked_reads (raw_blocked_reads),
+      .entry_due         (entry_due),
+      .entry_admitted_due(entry_admitted_due),
+      .lookup_set        (lookup_set),
+      .be_open           (be_open),
+      .be_cmd_credit     (be_cmd_credit),
+      .fwd_credit_return (fwd_credit_return),
+      .pick              (pick),
+      .select_candidate  (select_candidate),
+      .starve_urgent     (starve_urgent),
+      .wbuf_rd_valid     (wbuf_rd_valid),
+      .wbuf_rd_entry     (wbuf_rd_entry),
+      .wbuf_rd_data      (wbuf_rd_data),
+      .wbuf_rd_mask      (wbuf_rd_mask),
+      .be_cmd_valid      (be_cmd_valid),
+      .be_cmd            (be_cmd),
+      .fwd_valid         (fwd_valid),
+      .fwd_line          (fwd_line),
+      .fwd_data          (fwd_data),
+      .pick_evt          (pick_evt),
+      .mode              (mode),
+      .empty             (empty),
+      .set_idle          (set_idle)
   );
 
   // The select result has no port, so the bench compares it inside the design
@@ -103,18 +106,30 @@ module lmf_sched_tb #(
   logic                           previous_last_to_bank;
 
   // Admission stand-in: entries the testbench may allocate next
-  bit                             in_use                [Entries];
-  bit                             entry_is_write        [Entries];
-  int                             entry_bank            [Entries];
-  longint                         entry_alloc_cycle     [Entries];
-  int                             entry_tag             [Entries];
-  bit                             entry_forwarded       [Entries];
-  int                             entry_target          [Entries];
+  bit                             in_use                  [    Entries];
+  bit                             entry_is_write          [    Entries];
+  int                             entry_bank              [    Entries];
+  longint                         entry_alloc_cycle       [    Entries];
+  int                             entry_tag               [    Entries];
+  bit                             entry_forwarded         [    Entries];
+  int                             entry_target            [    Entries];
   logic         [PoolEntries-1:0] random_pins;
 
+  // Admission's lookup, one cycle ahead of the allocation it leads to
+  alloc_t                         planned;
+  bit                             alloc_in_flight;
+  logic         [NumBankSets-1:0] extra_lookup;
+
+  // Bank-tracking stand-in: registered due level of each set and the admitted-while-due bits
+  bit                             due_level               [NumBankSets];
+  bit                             due_now                 [NumBankSets];
+  bit                             admitted_bit            [    Entries];
+  int                             due_rise_rate;
+  int                             due_fall_rate;
+
   // Back-end and forward-buffer stand-ins
-  longint                         credit_due            [      $];
-  longint                         fwd_due               [      $];
+  longint                         credit_due              [          $];
+  longint                         fwd_due                 [          $];
   int                             be_latency_max;
 
   // Traffic knobs, in percent
@@ -135,6 +150,8 @@ module lmf_sched_tb #(
   bit                             directed_ready;
   bit                             directed_blocked;
   bit                             directed_qos;
+  bit                             directed_forwarded;
+  int                             directed_target;
   class_e                         directed_class;
   int                             directed_entry;
 
@@ -145,18 +162,38 @@ module lmf_sched_tb #(
   logic                           seen_be_cmd_valid;
   logic                           seen_fwd_valid;
   logic         [PoolEntries-1:0] seen_starve_urgent;
-  longint                         entry_pick_cycle      [Entries];
+  logic         [NumBankSets-1:0] set_idle_log            [longint];
+  longint                         entry_pick_cycle        [    Entries];
+  tier_e                          entry_pick_tier         [    Entries];
+  mode_e                          entry_pick_mode         [    Entries];
   int                             total_picks;
   bit                             stray_pulses;
 
   // Coverage of the random phases
-  int                             tier_picks            [      4];
+  int                             tier_picks              [          4];
   int                             forward_picks;
   int                             marked_picks;
   int                             write_picks_total;
   int                             mode_switches;
   int                             credit_stalls;
   int                             fallback_total;
+
+  // Coverage of the due holds in the random phases
+  bit                             was_held                [    Entries];
+  int                             held_entry_cycles;
+  int                             held_miss_cycles;
+  int                             held_late_hit_cycles;
+  int                             held_blocked_hit_cycles;
+  int                             held_kind_hit_cycles;
+  int                             exempt_hit_picks;
+  int                             held_urgent_picks;
+  int                             due_coherent_picks;
+  int                             due_marked_picks;
+  int                             due_forwarded_picks;
+  int                             due_qos_picks;
+  int                             unaware_due_picks;
+  int                             idle_with_held_cycles;
+  int                             set_idle_rises;
 
   function automatic void fail(string message);
     errors++;
@@ -178,11 +215,12 @@ module lmf_sched_tb #(
     return address;
   endfunction
 
-  // An entry picked in cycle P is free to admission from P+1 and allocated in P+3 at the earliest
-  function automatic int free_entry();
+  // An entry picked in cycle P is free to admission from P+2 and allocated in P+3 at the earliest.
+  // The allocation is presented the given number of cycles after this one.
+  function automatic int free_entry(int delay);
     int candidates[$];
     for (int e = 0; e < Entries; e++) begin
-      if (!in_use[e] && cycle >= entry_pick_cycle[e] + 2) candidates.push_back(e);
+      if (!in_use[e] && cycle + delay >= entry_pick_cycle[e] + 3) candidates.push_back(e);
     end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(candidates.size()-1)];
@@ -219,7 +257,10 @@ module lmf_sched_tb #(
       in.row_hit[e]       = entry_row_hit[e];
       in.qos_urgent[e]    = qos_urgent[e];
       in.marked[e]        = marked[e];
+      in.due[e]           = entry_due[e];
+      in.admitted_due[e]  = entry_admitted_due[e];
     end
+    for (int set = 0; set < NumBankSets; set++) in.lookup_set[set] = lookup_set[set];
     in.raw_blocked_reads = int'(raw_blocked_reads);
     in.be_open           = be_open;
     in.be_cmd_credit     = be_cmd_credit;
@@ -331,6 +372,15 @@ module lmf_sched_tb #(
       fail($sformatf("empty %0d disagrees", empty));
     end
 
+    // Set idle flags from last cycle's lookups and counting entries
+    for (int set = 0; set < NumBankSets; set++) begin
+      if (set_idle[set] !== model.set_idle[set]) begin
+        fail($sformatf("set_idle[%0d] %b, reference %0d", set, set_idle[set], model.set_idle[set]));
+      end
+    end
+    set_idle_log[cycle] = set_idle;
+    if (traffic_on) count_due_cases(in, actual);
+
     // Advance with the design's pick so that the stand-ins stay in step
     seen_pick          = actual;
     seen_cycle         = cycle;
@@ -352,6 +402,8 @@ module lmf_sched_tb #(
     if (seen_pick.valid) begin
       in_use[seen_pick.entry] = 0;
       entry_pick_cycle[seen_pick.entry] = cycle;
+      entry_pick_tier[seen_pick.entry] = seen_pick.tier;
+      entry_pick_mode[seen_pick.entry] = seen_pick.mode;
       total_picks++;
     end
     if (alloc_pending) begin
@@ -370,11 +422,90 @@ module lmf_sched_tb #(
       if (chance(flip_rate)) entry_row_hit[e] <= chance(40);
       if (chance(flip_rate)) qos_urgent[e] <= chance(3);
       // Mark only entries in the pool, as the hazard unit does
-      if (!in_use[e]) marked[e] <= 1'b0;
+      if (!in_use[e] || entry_alloc_cycle[e] > cycle) marked[e] <= 1'b0;
       else if (chance(flip_rate)) marked[e] <= chance(15);
     end
     if (chance(flip_rate)) raw_blocked_reads <= (EntryWidth + 1)'($urandom_range(12));
   endtask
+
+  // Tally the due cases that the random traffic reaches
+  function automatic void count_due_cases(const ref ref_inputs_t in, ref_pick_t picked);
+    bit set_has_held[NumBankSets];
+    int e;
+    foreach (set_has_held[set]) set_has_held[set] = 0;
+    for (e = 0; e < Entries; e++) begin
+      if (in.alloc_valid && !in.alloc_merged && in.alloc_entry == e) was_held[e] = 0;
+      if (!model.held_now[e]) continue;
+      was_held[e] = 1;
+      held_entry_cycles++;
+      if (!in.row_hit[e]) held_miss_cycles++;
+      else if (in.admitted_due[e]) held_late_hit_cycles++;
+      else if (in.blocked[e]) held_blocked_hit_cycles++;
+      else held_kind_hit_cycles++;
+      if (model.valid[e]) set_has_held[lmf_sched_ref::set_index(model.dram[e])] = 1;
+    end
+    for (int set = 0; set < NumBankSets; set++) begin
+      if (model.set_idle[set] && set_has_held[set]) idle_with_held_cycles++;
+      if (set_idle_log.exists(cycle - 1) && set_idle[set] && !set_idle_log[cycle-1][set])
+        set_idle_rises++;
+    end
+
+    // Picks of entries whose set is due
+    if (!picked.valid || !in.due[picked.entry]) return;
+    e = picked.entry;
+    if (!model.regs.refresh_aware) unaware_due_picks++;
+    else if (picked.forwarded) due_forwarded_picks++;
+    else if (picked.tier == TierUrgent) begin
+      if (was_held[e]) held_urgent_picks++;
+      if (in.qos_urgent[e]) due_qos_picks++;
+    end else if (picked.tier == TierCoh) begin
+      if (model.cls[e] == ClassCoh) due_coherent_picks++;
+      else due_marked_picks++;
+    end else if (picked.tier == TierHit) begin
+      exempt_hit_picks++;
+    end
+  endfunction
+
+  function automatic void clear_due_counts();
+    held_entry_cycles       = 0;
+    held_miss_cycles        = 0;
+    held_late_hit_cycles    = 0;
+    held_blocked_hit_cycles = 0;
+    held_kind_hit_cycles    = 0;
+    exempt_hit_picks        = 0;
+    held_urgent_picks       = 0;
+    due_coherent_picks      = 0;
+    due_marked_picks        = 0;
+    due_forwarded_picks     = 0;
+    due_qos_picks           = 0;
+    unaware_due_picks       = 0;
+    idle_with_held_cycles   = 0;
+    set_idle_rises          = 0;
+  endfunction
+
+  // Print what the phase reached, and fail where the stimulus missed a case
+  function automatic void report_due_counts(bit aware);
+    $display(
+        "sched_tb: held entry cycles %0d: row misses %0d, row hits admitted while due %0d, blocked row hits %0d, row hits of the other mode %0d",
+        held_entry_cycles, held_miss_cycles, held_late_hit_cycles, held_blocked_hit_cycles,
+        held_kind_hit_cycles);
+    $display(
+        "sched_tb: picks while due: row hits from before %0d, urgent after a hold %0d, qos %0d, coherent %0d, marked %0d, forwarded %0d, without awareness %0d",
+        exempt_hit_picks, held_urgent_picks, due_qos_picks, due_coherent_picks, due_marked_picks,
+        due_forwarded_picks, unaware_due_picks);
+    $display("sched_tb: %0d set idle rises, %0d set cycles idle with held entries", set_idle_rises,
+             idle_with_held_cycles);
+    if (set_idle_rises == 0) fail("no set turned idle");
+    if (!aware) begin
+      if (unaware_due_picks == 0) fail("no entry of a due set picked without awareness");
+    end else if (held_miss_cycles == 0 || held_late_hit_cycles == 0 ||
+                 held_blocked_hit_cycles == 0 || held_kind_hit_cycles == 0 ||
+                 exempt_hit_picks == 0 || held_urgent_picks == 0 || due_coherent_picks == 0 ||
+                 due_marked_picks == 0 || due_forwarded_picks == 0 ||
+                 idle_with_held_cycles == 0) begin
+      fail("the random traffic missed a due case");
+    end
+  endfunction
 
   // Make every entry pickable so that the pool empties
   task automatic open_everything();
@@ -388,49 +519,92 @@ module lmf_sched_tb #(
     raw_blocked_reads <= '0;
   endtask
 
-  // Present one allocation for the next cycle
-  task automatic allocate(int e, bit write, bit forwarded, int target, class_e cls, int bank);
+  // Make one allocation, presented in the given number of cycles
+  function automatic alloc_t allocate(int e, bit write, bit forwarded, int target, class_e cls,
+                                      int bank, int delay);
     alloc_t next;
-    next           = '0;
-    next.valid     = 1'b1;
-    next.entry     = entry_t'(e);
-    next.req.write = write;
-    next.req.cls   = cls;
-    next.req.dram  = address_in_bank(bank);
-    next.req.line  = line_addr_t'({$urandom, $urandom});
-    next.rob_line  = rob_line_t'($urandom);
-    next.forwarded = forwarded;
-    next.target    = entry_t'(target);
-    alloc <= next;
+    next                 = '0;
+    next.valid           = 1'b1;
+    next.entry           = entry_t'(e);
+    next.req.write       = write;
+    next.req.cls         = cls;
+    next.req.dram        = address_in_bank(bank);
+    next.req.line        = line_addr_t'({$urandom, $urandom});
+    next.rob_line        = rob_line_t'($urandom);
+    next.forwarded       = forwarded;
+    next.target          = entry_t'(target);
     in_use[e]            = 1;
     entry_is_write[e]    = write;
     entry_forwarded[e]   = forwarded;
     entry_target[e]      = target;
     entry_bank[e]        = bank;
-    entry_alloc_cycle[e] = cycle + 1;
+    entry_alloc_cycle[e] = cycle + delay;
+    return next;
+  endfunction
+
+  // Load the admitted-while-due bit of a new entry with its set's level, and clear the bits of
+  // sets that are not due
+  function automatic void update_admitted_due();
+    for (int e = 0; e < Entries; e++) begin
+      if (alloc.valid && !alloc.merged && int'(alloc.entry) == e) begin
+        admitted_bit[e] = due_now[lmf_sched_ref::set_index(alloc.req.dram)];
+      end else if (!due_now[entry_set(e)]) begin
+        admitted_bit[e] = 0;
+      end
+    end
+  endfunction
+
+  // Drive the registered due levels for the next cycle, decoded with the allocation
+  task automatic drive_due(alloc_t next_alloc);
+    logic [PoolEntries-1:0] due;
+    logic [PoolEntries-1:0] admitted;
+    due_now = due_level;
+    for (int e = 0; e < Entries; e++) begin
+      if (next_alloc.valid && !next_alloc.merged && int'(next_alloc.entry) == e) begin
+        due[e]      = due_now[lmf_sched_ref::set_index(next_alloc.req.dram)];
+        admitted[e] = due[e];
+      end else begin
+        due[e]      = due_now[entry_set(e)];
+        admitted[e] = admitted_bit[e];
+      end
+    end
+    entry_due <= due;
+    entry_admitted_due <= admitted;
   endtask
+
+  function automatic int entry_set(int e);
+    return (entry_bank[e] / (NumBankGroups * NumBanksPerGroup)) * NumBanksPerGroup +
+        entry_bank[e] % NumBanksPerGroup;
+  endfunction
+
+  // Bank of set s in bank group g
+  function automatic int bank_in_set(int set, int group);
+    return (set / NumBanksPerGroup) * NumBankGroups * NumBanksPerGroup +
+        group * NumBanksPerGroup + set % NumBanksPerGroup;
+  endfunction
 
   // Drive next cycle's inputs
   task automatic drive_next();
-    alloc_t idle;
-    idle = '0;
-    alloc <= idle;
+    alloc_t                   next_alloc;
+    logic   [NumBankSets-1:0] next_lookup;
 
-    // Occasionally present a merged allocation, which makes no entry
-    if (traffic_on && !drain && chance(2)) begin
-      idle.valid  = 1'b1;
-      idle.merged = 1'b1;
-      idle.entry  = entry_t'($urandom);
-      alloc <= idle;
-    end
+    // Register the admitted-while-due bits at this edge
+    update_admitted_due();
+
+    // Admit the request looked up this cycle
+    next_alloc = planned;
+    planned = '0;
 
     if (directed_alloc) begin
-      int e = free_entry();
+      int e = free_entry(1);
       directed_alloc = 0;
-      if (e < 0) begin
+      if (next_alloc.valid) begin
+        fail("directed allocation in the cycle of a looked-up request");
+      end else if (e < 0) begin
         fail("no free entry for the directed allocation");
       end else begin
-        allocate(e, directed_write, 0, 0, directed_class, directed_bank);
+        next_alloc = allocate(e, directed_write, directed_forwarded, directed_target,
+                              directed_class, directed_bank, 1);
         blocked[e]          <= directed_blocked;
         merge_pending[e]    <= 1'b0;
         data_complete[e]    <= 1'b1;
@@ -439,8 +613,13 @@ module lmf_sched_tb #(
         qos_urgent[e]       <= directed_qos;
         directed_entry = e;
       end
-    end else if (traffic_on && !drain && chance(alloc_rate)) begin
-      int e = free_entry();
+    end
+
+    // Look up the next request, which takes an entry, merges, or is forwarded
+    next_lookup  = extra_lookup;
+    extra_lookup = '0;
+    if (traffic_on && !drain && chance(alloc_rate)) begin
+      int e = free_entry(2);
       if (e >= 0) begin
         bit     write = chance(write_share);
         bit     forwarded = 0;
@@ -452,9 +631,31 @@ module lmf_sched_tb #(
           if (target >= 0) forwarded = 1;
           else target = 0;
         end
-        allocate(e, write, forwarded, target, cls, $urandom_range(bank_span - 1));
+        planned = allocate(e, write, forwarded, target, cls, $urandom_range(bank_span - 1), 2);
+      end
+    end else if (traffic_on && !drain && chance(3)) begin
+      planned.valid    = 1'b1;
+      planned.merged   = 1'b1;
+      planned.entry    = entry_t'($urandom);
+      planned.req.dram = address_in_bank($urandom_range(NumBanks - 1));
+    end
+    if (planned.valid) next_lookup[lmf_sched_ref::set_index(planned.req.dram)] = 1'b1;
+    alloc <= next_alloc;
+    lookup_set <= next_lookup;
+    alloc_in_flight = next_alloc.valid && !next_alloc.merged;
+
+    // Due levels of the sets, and their decode for each entry
+    if (traffic_on && !drain) begin
+      for (int set = 0; set < NumBankSets; set++) begin
+        if (due_level[set] ? $urandom_range(
+                999
+            ) < due_fall_rate : $urandom_range(
+                999
+            ) < due_rise_rate)
+          due_level[set] = !due_level[set];
       end
     end
+    drive_due(next_alloc);
 
     // Back end: one credit pulse a cycle, back after a random latency
     if (seen_be_cmd_valid) credit_due.push_back(cycle + 1 + $urandom_range(be_latency_max));
@@ -473,6 +674,9 @@ module lmf_sched_tb #(
       void'(fwd_due.pop_front());
       fwd_credit_return <= 1'b1;
     end
+
+    // Drop the marks of picked entries
+    for (int e = 0; e < Entries; e++) if (!in_use[e]) marked[e] <= 1'b0;
 
     // Pin the write of every forwarded read in the pool, as the hazard unit does
     begin
@@ -504,6 +708,7 @@ module lmf_sched_tb #(
     model.regs = regs;
   endtask
 
+  // Reset for two cycles. The bank-tracking stand-in takes every level as low in reset.
   task automatic apply_reset();
     rst_n = 1'b0;
     alloc <= '0;
@@ -511,7 +716,19 @@ module lmf_sched_tb #(
     be_open <= 1'b0;
     be_cmd_credit <= 1'b0;
     fwd_credit_return <= 1'b0;
-    repeat (2) @(posedge clk);
+    lookup_set <= '0;
+    entry_due <= '0;
+    entry_admitted_due <= '0;
+    planned = '0;
+    extra_lookup = '0;
+    alloc_in_flight = 0;
+    for (int set = 0; set < NumBankSets; set++) due_now[set] = 0;
+    for (int e = 0; e < Entries; e++) admitted_bit[e] = 0;
+    repeat (2) begin
+      @(negedge clk);
+      if (set_idle !== '0) fail($sformatf("set_idle %b in reset", set_idle));
+      @(posedge clk);
+    end
     #1 rst_n = 1'b1;
     model.reset();
     for (int e = 0; e < Entries; e++) begin
@@ -528,8 +745,9 @@ module lmf_sched_tb #(
     int waited = 0;
     drain = 1;
     open_everything();
+    for (int set = 0; set < NumBankSets; set++) due_level[set] = 0;
     while ((model.any_valid() || model.fwd_credits != int'(Cfg.fwd_buffer_lines) ||
-            credit_due.size() > 0) && waited < limit) begin
+            credit_due.size() > 0 || planned.valid || alloc_in_flight) && waited < limit) begin
       step();
       open_everything();
       waited++;
@@ -539,8 +757,9 @@ module lmf_sched_tb #(
   endtask
 
   // Random traffic against the reference
-  task automatic random_phase(int cycles);
+  task automatic random_phase(int cycles, bit aware);
     sched_regs_t regs;
+    regs.refresh_aware    = aware;
     regs.write_high       = 7'($urandom_range(6, 40));
     regs.write_low        = 7'($urandom_range(0, 6));
     regs.min_batch        = 7'($urandom_range(1, 12));
@@ -550,9 +769,9 @@ module lmf_sched_tb #(
     regs.wait_limit       = 12'($urandom_range(20, 400));
     set_regs(regs);
     $display(
-        "sched_tb: random phase, %0d cycles, high %0d low %0d batch %0d timeout %0d gap %0d starve %0d wait %0d",
+        "sched_tb: random phase, %0d cycles, high %0d low %0d batch %0d timeout %0d gap %0d starve %0d wait %0d aware %0d",
         cycles, regs.write_high, regs.write_low, regs.min_batch, regs.mode_timeout, regs.bank_gap,
-        regs.starve_threshold, regs.wait_limit);
+        regs.starve_threshold, regs.wait_limit, aware);
     traffic_on     = 1;
     alloc_rate     = 60;
     write_share    = 40;
@@ -561,11 +780,15 @@ module lmf_sched_tb #(
     flip_rate      = 10;
     bank_span      = $urandom_range(4, 64);
     be_latency_max = 24;
+    due_rise_rate  = 5;
+    due_fall_rate  = 12;
+    clear_due_counts();
     repeat (cycles) begin
       step();
       churn_entry_state();
     end
     traffic_on = 0;
+    report_due_counts(aware);
     fallback_total += model.fallbacks;
     $display("sched_tb: random picks by tier urgent %0d coherent %0d hit %0d rest %0d",
              tier_picks[TierUrgent], tier_picks[TierCoh], tier_picks[TierHit],
@@ -573,8 +796,7 @@ module lmf_sched_tb #(
     $display(
         "sched_tb: %0d forwarded, %0d writes, %0d mode switches, %0d cycles without a back-end credit, %0d picks from a lower tier",
         forward_picks, write_picks_total, mode_switches, credit_stalls, fallback_total);
-    $display("sched_tb: %0d AXI entries picked from the coherent tier by their mark",
-             marked_picks);
+    $display("sched_tb: %0d AXI entries picked from the coherent tier by their mark", marked_picks);
     if (marked_picks == 0) fail("no marked AXI entry picked from the coherent tier");
     drain_pool(2000);
   endtask
@@ -610,7 +832,7 @@ module lmf_sched_tb #(
     for (int i = 0; i < 200 + measured; i++) begin
       if (i == 200) picks_before = total_picks;
       if (previous_pick.valid) freed_banks.push_back(previous_pick.bank);
-      if (freed_banks.size() > 0 && free_entry() >= 0) begin
+      if (freed_banks.size() > 0 && free_entry(1) >= 0) begin
         directed_alloc = 1;
         directed_bank = freed_banks.pop_front();
         directed_write = 0;
@@ -1031,6 +1253,319 @@ module lmf_sched_tb #(
     drain_pool(100);
   endtask
 
+  // Allocate a read forwarded from a write in the pool
+  task automatic add_forwarded_read(int target, int bank);
+    directed_forwarded = 1;
+    directed_target    = target;
+    add_entry(bank, 0, 0, 1, 0, 0);
+    directed_forwarded = 0;
+    directed_target    = 0;
+  endtask
+
+  // Step until every listed entry has been picked
+  task automatic wait_picked(int entries[$], int limit);
+    int waited = 0;
+    bit left = 1;
+    while (left && waited < limit) begin
+      step();
+      waited++;
+      left = 0;
+      foreach (entries[i]) if (in_use[entries[i]]) left = 1;
+    end
+  endtask
+
+  // Require a set's idle flag over a range of cycles
+  function automatic void expect_set_idle(int set, longint first, longint last, bit want,
+                                          string what);
+    for (longint t = first; t <= last; t++) begin
+      if (!set_idle_log.exists(t)) begin
+        fail($sformatf("%s: no set idle flag seen in cycle %0d", what, t));
+        return;
+      end
+      if (set_idle_log[t][set] != want) begin
+        fail($sformatf(
+             "%s: set_idle[%0d] %b in cycle %0d, expected %0d",
+             what,
+             set,
+             set_idle_log[t][set],
+             t,
+             want
+             ));
+        return;
+      end
+    end
+  endfunction
+
+  function automatic sched_regs_t due_regs(bit aware, int wait_limit);
+    sched_regs_t regs;
+    regs                  = sched_regs_default();
+    regs.bank_gap         = 4'd1;
+    regs.starve_threshold = 8'd255;
+    regs.wait_limit       = 12'(wait_limit);
+    regs.write_high       = 7'd127;
+    regs.refresh_aware    = aware;
+    return regs;
+  endfunction
+
+  // A due set keeps back its row misses, its row hits admitted while due, its blocked row hits
+  // and its row hits of the other mode, and lets the rest go
+  task automatic due_hold_phase();
+    int     set = 5;
+    int     other_set = 2;
+    int     hit_before;
+    int     blocked_hit;
+    int     write_hit;
+    int     miss;
+    int     other;
+    int     hit_during;
+    int     coherent;
+    int     urgent;
+    int     marked_read;
+    int     other_write;
+    int     go            [$];
+    int     stay          [$];
+    string  go_names      [$];
+    string  stay_names    [$];
+    longint last_go;
+    longint opened;
+    longint fall;
+    set_regs(due_regs(1, 4095));
+    be_latency_max = 6;
+    $display("sched_tb: due hold phase, set %0d due, awareness on", set);
+    open_everything();
+
+    // Admit entries of the set before it falls due, on closed banks
+    add_entry(bank_in_set(set, 0), 0, 1, 0, 0, 0);
+    hit_before = directed_entry;
+    add_entry(bank_in_set(set, 1), 0, 1, 1, 1, 0);
+    blocked_hit = directed_entry;
+    add_entry(bank_in_set(set, 2), 1, 1, 0, 0, 0);
+    write_hit = directed_entry;
+    add_entry(bank_in_set(set, 3), 0, 0, 0, 0, 0);
+    miss = directed_entry;
+    add_entry(bank_in_set(other_set, 0), 0, 0, 0, 0, 0);
+    other = directed_entry;
+
+    // Raise the due level, then admit entries that must not wait
+    due_level[set] = 1;
+    step();
+    add_entry(bank_in_set(set, 4), 0, 1, 0, 0, 0);
+    hit_during = directed_entry;
+    add_class_read(ClassCoh, bank_in_set(set, 5), 0, 0);
+    coherent = directed_entry;
+    add_entry(bank_in_set(set, 6), 0, 0, 0, 0, 1);
+    urgent = directed_entry;
+    add_entry(bank_in_set(set, 7), 0, 0, 0, 0, 0);
+    marked_read = directed_entry;
+    marked[marked_read] <= 1'b1;
+    go = '{hit_before, coherent, urgent, marked_read};
+    go_names = '{
+        "row hit admitted before the due level",
+        "coherent read",
+        "QoS-urgent read",
+        "marked read"
+    };
+    if (Cfg.fwd_en) begin
+      add_forwarded_read(write_hit, bank_in_set(set, 0));
+      go.push_back(directed_entry);
+      go_names.push_back("forwarded read");
+    end
+    stay = '{blocked_hit, write_hit, miss, hit_during};
+    stay_names = '{
+        "blocked row hit",
+        "write row hit in read mode",
+        "row miss",
+        "row hit admitted while due"
+    };
+    repeat (3) step();
+
+    // Open every bank
+    entry_bank_ready <= '1;
+    opened = cycle;
+    wait_picked('{hit_before, other, coherent, urgent, marked_read}, 40);
+    repeat (10) step();
+    last_go = opened;
+    foreach (go[i]) begin
+      if (in_use[go[i]]) begin
+        fail($sformatf("%s of the due set not picked", go_names[i]));
+      end else begin
+        if (entry_pick_cycle[go[i]] > last_go) last_go = entry_pick_cycle[go[i]];
+        $display("sched_tb: %s picked from tier %s %0d cycles after allocation", go_names[i],
+                 entry_pick_tier[go[i]].name(), entry_pick_cycle[go[i]] - entry_alloc_cycle[go[i]]);
+      end
+    end
+    if (in_use[other]) fail("row miss of a set that is not due not picked");
+    if (!in_use[hit_before] && entry_pick_tier[hit_before] != TierHit)
+      fail("row hit admitted before the due level not picked from the row-hit tier");
+    foreach (stay[i]) begin
+      if (!in_use[stay[i]]) fail($sformatf("%s picked while its set is due", stay_names[i]));
+    end
+
+    // The set reads busy through the last command of its other entries, then idle
+    expect_set_idle(set, last_go + 1, last_go + 1, 0, "set with a command in flight");
+    expect_set_idle(set, last_go + 2, seen_cycle, 1, "set holding only held entries");
+    $display("sched_tb: set %0d idle from %0d cycles after its last pick, holding %0d entries",
+             set, 2, stay.size());
+
+    // Unblock the row hit from before the due level: it goes, and busies the set meanwhile
+    blocked[blocked_hit] <= 1'b0;
+    opened = cycle;
+    wait_picked('{blocked_hit}, 20);
+    if (in_use[blocked_hit]) begin
+      fail("unblocked row hit admitted before the due level not picked");
+    end else begin
+      repeat (3) step();
+      expect_set_idle(set, opened + 1, entry_pick_cycle[blocked_hit] + 1, 0,
+                      "set with an unblocked row hit");
+      expect_set_idle(set, entry_pick_cycle[blocked_hit] + 2, seen_cycle, 1,
+                      "set after the unblocked row hit");
+      $display("sched_tb: unblocked row hit picked %0d cycles after the unblock",
+               entry_pick_cycle[blocked_hit] - opened);
+    end
+
+    // A write elsewhere starts write mode, which lets the write row hit from before go
+    add_entry(bank_in_set(other_set, 1), 1, 0, 1, 0, 0);
+    other_write = directed_entry;
+    wait_picked('{other_write, write_hit}, 40);
+    if (in_use[write_hit] || in_use[other_write]) begin
+      fail("write row hit admitted before the due level not picked in write mode");
+    end else if (entry_pick_mode[write_hit] != ModeWrite || entry_pick_tier[write_hit] != TierHit) begin
+      fail($sformatf(
+           "write row hit picked in %s from tier %s",
+           entry_pick_mode[write_hit].name(),
+           entry_pick_tier[write_hit].name()
+           ));
+    end else begin
+      $display("sched_tb: write row hit from before the due level picked in write mode");
+    end
+    if (!in_use[miss] || !in_use[hit_during]) fail("held read picked in write mode");
+
+    // Lower the level: the held reads go
+    due_level[set] = 0;
+    fall = cycle + 1;
+    wait_picked('{miss, hit_during}, 20);
+    foreach (stay[i]) begin
+      if (in_use[stay[i]]) begin
+        fail($sformatf("%s not picked after the due level fell", stay_names[i]));
+      end else if (stay[i] == miss || stay[i] == hit_during) begin
+        if (entry_pick_cycle[stay[i]] < fall + 2 || entry_pick_cycle[stay[i]] > fall + 8) begin
+          fail($sformatf(
+               "%s picked %0d cycles after the due level fell",
+               stay_names[i],
+               entry_pick_cycle[stay[i]] - fall
+               ));
+        end else begin
+          $display("sched_tb: %s picked %0d cycles after the due level fell", stay_names[i],
+                   entry_pick_cycle[stay[i]] - fall);
+        end
+      end
+    end
+    drain_pool(200);
+  endtask
+
+  // A held entry counts its wait whatever the mode, while it could go but for the hold, and
+  // turns urgent at the limit
+  task automatic due_wait_phase();
+    int     set = 3;
+    int     other_set = 6;
+    int     read;
+    int     write;
+    int     late_read;
+    int     pending_read;
+    longint admitted;
+    longint opened;
+    longint delay;
+    set_regs(due_regs(1, 40));
+    be_latency_max = 6;
+    $display("sched_tb: due wait phase, set %0d due, wait limit 40", set);
+    open_everything();
+    due_level[set] = 1;
+    repeat (2) step();
+
+    // A lone held read: the set is busy for three cycles from its allocation, then idle
+    extra_lookup[set] = 1'b1;
+    step();
+    add_entry(bank_in_set(set, 0), 0, 0, 1, 0, 0);
+    read = directed_entry;
+    admitted = entry_alloc_cycle[read];
+    repeat (6) step();
+    expect_set_idle(set, admitted, admitted + 2, 0, "set of a new held read");
+    expect_set_idle(set, admitted + 3, seen_cycle, 1, "set of a held read");
+
+    // A read of another set keeps read mode and bars the held write
+    add_entry(bank_in_set(other_set, 0), 0, 0, 0, 0, 0);
+    pending_read = directed_entry;
+    add_entry(bank_in_set(set, 1), 1, 0, 1, 0, 0);
+    write = directed_entry;
+    add_entry(bank_in_set(set, 2), 0, 0, 0, 0, 0);
+    late_read = directed_entry;
+    repeat (30) step();
+    entry_bank_ready[late_read] <= 1'b1;
+    opened = cycle;
+    wait_picked('{read, write, late_read}, 150);
+
+    delay = entry_pick_cycle[read] - entry_alloc_cycle[read];
+    if (in_use[read] || delay < 40 || delay > 48 || entry_pick_tier[read] != TierUrgent) begin
+      fail($sformatf("held read picked %0d cycles after allocation, limit 40", delay));
+    end else begin
+      $display("sched_tb: held read picked as urgent %0d cycles after allocation", delay);
+    end
+    delay = entry_pick_cycle[write] - entry_alloc_cycle[write];
+    if (in_use[write] || delay < 40 || delay > 48 || entry_pick_tier[write] != TierUrgent ||
+        entry_pick_mode[write] != ModeRead) begin
+      fail($sformatf(
+           "held write picked %0d cycles after allocation in %s mode",
+           delay,
+           entry_pick_mode[write].name()
+           ));
+    end else begin
+      $display("sched_tb: held write picked as urgent in read mode %0d cycles after allocation",
+               delay);
+    end
+    delay = entry_pick_cycle[late_read] - opened;
+    if (in_use[late_read] || delay < 40 || delay > 48 || entry_pick_tier[late_read] != TierUrgent) begin
+      fail($sformatf("held read on a closed bank picked %0d cycles after its bank opened", delay));
+    end else begin
+      $display("sched_tb: held read on a closed bank picked as urgent %0d cycles after it opened",
+               delay);
+    end
+    if (!in_use[pending_read]) fail("read of the closed bank picked");
+    drain_pool(200);
+  endtask
+
+  // With awareness off a due level changes nothing
+  task automatic due_unaware_phase();
+    int     set = 5;
+    int     read;
+    int     hit;
+    longint delay;
+    set_regs(due_regs(0, 4095));
+    be_latency_max = 6;
+    $display("sched_tb: due phase with awareness off, set %0d due", set);
+    open_everything();
+    due_level[set] = 1;
+    repeat (2) step();
+    add_entry(bank_in_set(set, 0), 0, 0, 1, 0, 0);
+    read = directed_entry;
+    add_entry(bank_in_set(set, 1), 1, 1, 1, 0, 0);
+    hit = directed_entry;
+    wait_picked('{read, hit}, 20);
+    delay = entry_pick_cycle[read] - entry_alloc_cycle[read];
+    if (in_use[read] || delay > 4) begin
+      fail($sformatf(
+           "row miss of a due set picked %0d cycles after allocation without awareness", delay));
+    end else begin
+      $display("sched_tb: row miss of a due set picked %0d cycles after allocation", delay);
+    end
+    if (in_use[hit]) fail("write of a due set not picked without awareness");
+    repeat (3) step();
+    expect_set_idle(set, entry_alloc_cycle[read] + 1, entry_pick_cycle[hit] + 1, 0,
+                    "set with entries, awareness off");
+    expect_set_idle(set, entry_pick_cycle[hit] + 2, seen_cycle, 1, "empty set, awareness off");
+    drain_pool(100);
+  endtask
+
+
   function automatic int count_busy_entries(int except);
     int count = 0;
     for (int e = 0; e < Entries; e++) if (in_use[e] && e != except) count++;
@@ -1050,6 +1585,11 @@ module lmf_sched_tb #(
     drain = 0;
     directed_alloc = 0;
     directed_class = ClassBe;
+    directed_forwarded = 0;
+    directed_target = 0;
+    due_rise_rate = 0;
+    due_fall_rate = 0;
+    for (int set = 0; set < NumBankSets; set++) due_level[set] = 0;
     total_picks = 0;
     alloc = '0;
     wbuf_rd_data = '0;
@@ -1060,7 +1600,7 @@ module lmf_sched_tb #(
     entry_row_hit <= '0;
     stray_pulses = 0;
     apply_reset();
-    @(posedge clk);
+    step();
 
     // Credit pulses before the back end opens must be ignored
     stray_pulses = 1;
@@ -1068,13 +1608,17 @@ module lmf_sched_tb #(
     stray_pulses = 0;
     be_open <= 1'b1;
 
-    random_phase(6000);
+    random_phase(6000, 0);
+    random_phase(6000, 1);
     throughput_phase();
     mode_phase();
     starvation_phase();
     wait_phase();
     gap_phase();
     hold_end_phase();
+    due_hold_phase();
+    due_wait_phase();
+    due_unaware_phase();
 
     // Reset in mid-traffic, then run on
     $display("sched_tb: reset under traffic");
@@ -1087,7 +1631,7 @@ module lmf_sched_tb #(
     apply_reset();
     step();
     be_open <= 1'b1;
-    random_phase(3000);
+    random_phase(3000, 1);
 
     $display("sched_tb: %0d cycles, %0d picks, %0d checks", cycle, total_picks, checks);
     if (errors == 0) begin
