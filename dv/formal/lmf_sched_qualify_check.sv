@@ -1,4 +1,4 @@
-// Qualify-stage starvation check
+// Qualify-stage starvation and due-hold check
 
 module lmf_sched_qualify_check
   import lmf_pkg::*;
@@ -6,23 +6,32 @@ module lmf_sched_qualify_check
     input logic clk,
     input logic rst_n,
 
-    input logic  [PoolEntries-1:0] entry_valid,
-    input logic  [PoolEntries-1:0] entry_write,
-    input logic  [PoolEntries-1:0] entry_forwarded,
-    input logic  [PoolEntries-1:0] blocked,
-    input logic  [PoolEntries-1:0] pinned,
-    input logic  [PoolEntries-1:0] merge_pending,
-    input logic  [PoolEntries-1:0] data_complete,
-    input logic  [PoolEntries-1:0] entry_bank_ready,
-    input logic  [PoolEntries-1:0] entry_row_hit,
-    input logic  [PoolEntries-1:0] qos_urgent,
-    input logic  [PoolEntries-1:0] starve_urgent,
-    input logic  [PoolEntries-1:0] wait_urgent,
-    input logic  [PoolEntries-1:0] marked,
-    input logic  [PoolEntries-1:0] eligible,
-    input tier_e [PoolEntries-1:0] qualified_tier,
-    input logic  [PoolEntries-1:0] qualified_starving,
-    input logic  [PoolEntries-1:0] qualified_row_hit
+    input mode_e mode,
+    input logic  refresh_aware,
+
+    input logic   [PoolEntries-1:0] entry_valid,
+    input logic   [PoolEntries-1:0] entry_write,
+    input logic   [PoolEntries-1:0] entry_forwarded,
+    input class_e [PoolEntries-1:0] entry_class,
+    input logic   [PoolEntries-1:0] blocked,
+    input logic   [PoolEntries-1:0] pinned,
+    input logic   [PoolEntries-1:0] merge_pending,
+    input logic   [PoolEntries-1:0] data_complete,
+    input logic   [PoolEntries-1:0] entry_bank_ready,
+    input logic   [PoolEntries-1:0] entry_row_hit,
+    input logic   [PoolEntries-1:0] qos_urgent,
+    input logic   [PoolEntries-1:0] starve_urgent,
+    input logic   [PoolEntries-1:0] wait_urgent,
+    input logic   [PoolEntries-1:0] marked,
+    input logic   [PoolEntries-1:0] entry_due,
+    input logic   [PoolEntries-1:0] entry_admitted_due,
+    input logic   [PoolEntries-1:0] eligible,
+    input logic   [PoolEntries-1:0] due_held,
+    input logic   [PoolEntries-1:0] wait_counted,
+    input logic   [PoolEntries-1:0] qualified,
+    input tier_e  [PoolEntries-1:0] qualified_tier,
+    input logic   [PoolEntries-1:0] qualified_starving,
+    input logic   [PoolEntries-1:0] qualified_row_hit
 );
 
   logic [PoolEntries-1:0] could_go;
@@ -31,6 +40,10 @@ module lmf_sched_qualify_check
   logic [PoolEntries-1:0] starving_expected;
   logic [PoolEntries-1:0] holdable_expected;
   logic [PoolEntries-1:0] coherent_expected;
+  logic [PoolEntries-1:0] exempt;
+  logic [PoolEntries-1:0] hit_goes;
+  logic [PoolEntries-1:0] held_expected;
+  logic [PoolEntries-1:0] held_last;
 
   // Find the starving entries that could be picked now, and the row hits they would hold
   always_comb begin
@@ -44,16 +57,31 @@ module lmf_sched_qualify_check
     end
   end
 
+  // Form the due hold from the rules: urgent, coherent, marked and forwarded entries never wait,
+  // and a row hit from before the due level goes while it could be picked now
+  always_comb begin
+    for (int entry = 0; entry < PoolEntries; entry++) begin
+      exempt[entry] = starving[entry] || wait_urgent[entry] || qos_urgent[entry] ||
+          entry_class[entry] == ClassCoh || marked[entry] || entry_forwarded[entry];
+      hit_goes[entry] = entry_row_hit[entry] && !entry_admitted_due[entry] && !blocked[entry] &&
+          entry_write[entry] == (mode == ModeWrite);
+      held_expected[entry] = refresh_aware && entry_valid[entry] && entry_due[entry] &&
+          !exempt[entry] && !hit_goes[entry];
+    end
+  end
+
   // Register the expected marks as qualify does
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       starving_expected <= '0;
       holdable_expected <= '0;
       coherent_expected <= '0;
+      held_last         <= '0;
     end else begin
       starving_expected <= starving & could_go;
       holdable_expected <= hit_holdable;
       coherent_expected <= marked & ~starving & ~wait_urgent & ~qos_urgent;
+      held_last         <= due_held;
     end
   end
 
@@ -74,6 +102,49 @@ module lmf_sched_qualify_check
   marked_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) (marked & could_go & ~eligible) == '0)
   else $error("marked entries not eligible: %h", $sampled(marked & could_go & ~eligible));
+
+  due_hold_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) due_held == held_expected)
+  else $error("due holds %h, expected %h", $sampled(due_held), $sampled(held_expected));
+
+  held_never_exempt :
+  assert property (@(posedge clk) disable iff (!rst_n) (due_held & exempt) == '0)
+  else
+    $error("urgent, coherent, marked or forwarded entries held: %h", $sampled(due_held & exempt));
+
+  held_only_when_aware :
+  assert property (@(posedge clk) disable iff (!rst_n) !refresh_aware |-> due_held == '0)
+  else $error("entries %h held with refresh awareness clear", $sampled(due_held));
+
+  held_not_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (due_held & eligible) == '0)
+  else $error("held entries eligible: %h", $sampled(due_held & eligible));
+
+  held_not_qualified :
+  assert property (@(posedge clk) disable iff (!rst_n) (qualified & held_last) == '0)
+  else $error("held entries qualified: %h", $sampled(qualified & held_last));
+
+  // A held entry counts its wait whenever it could go but for the hold and the mode
+  held_wait_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) (due_held & (could_go ^ wait_counted)) == '0)
+  else
+    $error(
+        "held entries %h count their wait apart from their readiness",
+        $sampled(
+            due_held & (could_go ^ wait_counted)
+        )
+    );
+
+  free_wait_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (~due_held & (eligible ^ wait_counted)) == '0)
+  else
+    $error(
+        "entries %h count their wait apart from their eligibility",
+        $sampled(
+            ~due_held & (eligible ^ wait_counted)
+        )
+    );
 
   for (genvar entry = 0; entry < PoolEntries; entry++) begin : g_entry
     marked_coherent_tier :

@@ -23,12 +23,17 @@ module lmf_sched_starve_formal #(
     input logic [Entries-1:0] qos_urgent,
     input logic [Entries-1:0] coherent,
 
+    // Due hold, and whether a held entry could go but for the hold and the mode
+    input logic [Entries-1:0] held,
+    input logic [Entries-1:0] countable,
+
     // Credits and the bank gap, applied after the tiers are formed
     input logic [Entries-1:0] live
 );
 
   localparam int unsigned CountWidth = 9;
   localparam int unsigned WaitCountWidth = IndexWidth + 1;
+  localparam int unsigned WaitWidth = 13;
 
   logic                                         rst_n = 1'b0;
   logic [              7:0]                     threshold_held;
@@ -47,6 +52,7 @@ module lmf_sched_starve_formal #(
   logic [        Banks-1:0]                     bank_starving;
   logic [      Entries-1:0]                     hit_blocked;
   logic [      Entries-1:0]                     eligible;
+  logic [      Entries-1:0]                     counting;
   logic [      Entries-1:0]                     pickable;
   logic [      Entries-1:0]                     urgent_live;
   logic [      Entries-1:0]                     coherent_live;
@@ -66,6 +72,8 @@ module lmf_sched_starve_formal #(
   logic [      Entries-1:0][    CountWidth-1:0] passed_count;
   logic [      Entries-1:0][    CountWidth-1:0] bypass_count;
   logic [      Entries-1:0][WaitCountWidth-1:0] urgent_wait;
+  logic [      Entries-1:0][     WaitWidth-1:0] counted;
+  logic [      Entries-1:0][     WaitWidth-1:0] held_run;
 
   // Hold reset for the first cycle and the limits after it
   always_ff @(posedge clk) begin
@@ -101,7 +109,7 @@ module lmf_sched_starve_formal #(
       .entry_bank      (entry_bank),
       .entry_forwarded ('0),
       .older           (older),
-      .eligible        (eligible),
+      .eligible        (counting),
       .now_valid       (now_valid),
       .bank_picked     (last_pick_valid),
       .bank_pick_entry (last_pick_entry),
@@ -118,9 +126,13 @@ module lmf_sched_starve_formal #(
 
   assign now_valid = entry_valid | (Entries'(alloc_valid) << alloc_entry);
 
+  // Hold only entries in the pool that are neither urgent nor coherent
+  always_comb assume ((held & ~now_valid) == '0 && (held & (urgent | coherent)) == '0);
+
   // Hold the row hits of a bank with a ready starving entry
   // A held row hit stays eligible and counts toward its wait limit, as in the
-  // scheduler, but it cannot be picked.
+  // scheduler, but it cannot be picked. An entry held by a due refresh is not
+  // eligible and counts its wait while it is countable.
   always_comb begin
     urgent    = starve_urgent | wait_urgent | qos_urgent;
     ready_now = entry_valid & ready;
@@ -131,8 +143,9 @@ module lmf_sched_starve_formal #(
     for (int entry = 0; entry < Entries; entry++) begin
       hit_blocked[entry] = !urgent[entry] && row_hit[entry] && bank_starving[entry_bank[entry]];
     end
-    eligible = ready_now;
-    pickable = ready_now & ~hit_blocked;
+    eligible = ready_now & ~held;
+    counting = eligible | (held & countable);
+    pickable = eligible & ~hit_blocked;
   end
 
   // Pick the oldest live entry of the highest tier that has one
@@ -220,6 +233,28 @@ module lmf_sched_starve_formal #(
     end
   end
 
+  // Count the cycles the wait counter should have counted, and the cycles in a
+  // row that each entry has been held and countable
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counted  <= '0;
+      held_run <= '0;
+    end else begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (!now_valid[entry]) begin
+          counted[entry] <= '0;
+        end else if (counting[entry] && !counted[entry][WaitWidth-1]) begin
+          counted[entry] <= counted[entry] + 1'b1;
+        end
+        if (held[entry] && countable[entry]) begin
+          held_run[entry] <= held_run[entry] + 1'b1;
+        end else begin
+          held_run[entry] <= '0;
+        end
+      end
+    end
+  end
+
   // Check the bound for each entry
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
     starve_count_exact :
@@ -244,6 +279,17 @@ module lmf_sched_starve_formal #(
     assert property (@(posedge clk) disable iff (!rst_n)
       urgent_wait[entry] <= WaitCountWidth'(Entries - 1));
 
+    wait_count_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wait_urgent[entry] == (counted[entry] >= WaitWidth'(wait_limit)));
+
+    held_turns_urgent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !now_valid[entry] || held_run[entry] < WaitWidth'(wait_limit) || wait_urgent[entry]);
+
+    held_run_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) held_run[entry] <= WaitWidth'(wait_limit));
+
     // Strengthen the induction with the counts it cannot infer
     // A picked entry keeps its count until the edge after its pick is presented.
     starve_count_matches :
@@ -258,6 +304,14 @@ module lmf_sched_starve_formal #(
       !entry_valid[entry] || passed_count[entry] ==
           (bypass_count[entry][CountWidth-1] ? bypass_count[entry] :
            bypass_count[entry] + CountWidth'(passed_last[entry])));
+
+    wait_count_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      WaitWidth'(u_count.wait_count[entry]) ==
+          (counted[entry][WaitWidth-1] ? WaitWidth'(4095) : counted[entry]));
+
+    held_run_counted :
+    assert property (@(posedge clk) disable iff (!rst_n) held_run[entry] <= counted[entry]);
 
     urgent_wait_older :
     assert property (@(posedge clk) disable iff (!rst_n)
