@@ -1109,6 +1109,93 @@ and a coherent credit assertion that fired on a tag reused after its
 WriteAck). Both are fixed, and ``make unit`` (the scheduler bench's hold
 phase) and ``coh_tag_reuse`` cover them.
 
+Scheduler unit bench
+--------------------
+
+``make unit`` runs the scheduler unit bench in ``dv/unit/sched`` with the ROB
+and write-buffer benches, with ``SEED`` as the simulator's seed. The bench
+drives ``lmf_sched`` alone and stands in for admission, the hazard unit, bank
+tracking, the write buffer and the back end. Its reference is written from
+the interface specification (Scheduling) and the microarchitecture
+description (Due holds, Set idle). In every cycle the bench compares the
+select result, the write-buffer read, ``be_cmd``, the forward path, the pick
+event, the mode, ``starve_urgent``, ``empty`` and ``set_idle`` with the
+reference, and ``set_idle`` must be low in reset. The qualify and wait
+checkers of ``dv/formal`` are bound into the unit.
+
+The bank-tracking stand-in keeps a due level per set and an
+admitted-while-due bit per entry, loaded at allocation with the level of the
+entry's set and cleared while that level is low. The admission stand-in looks
+each random request up one cycle before its allocation and drives its set on
+``lookup_set``, merges and forwarded reads included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Phase
+     - Stimulus
+     - Checks besides the reference
+   * - Random, awareness off
+     - 6,000 cycles of random allocations, merges and forwarded reads, random
+       entry state, registers and due levels, each set due about 30% of the
+       time
+     - Fails unless an entry of a due set is picked, a set turns idle and a
+       marked entry is picked from the coherent tier
+   * - Random, awareness on
+     - The same with REFRESH_AWARE set, and again for 3,000 cycles after a
+       reset in mid-traffic
+     - Fails unless the traffic holds row misses, row hits admitted while
+       due, blocked row hits and row hits of the other mode's kind, and picks
+       from due sets row hits admitted before the due level, held entries
+       once urgent, and coherent, marked and forwarded entries. Fails unless
+       a set reads idle while it holds held entries
+   * - Throughput
+     - 64 reads on distinct banks, each freed entry refilled at once
+     - At least 0.97 picks per cycle
+   * - Mode
+     - Watermarks 8 and 8, minimum batch 4, timeout 40
+     - Write mode begins with 8 writes pending, ends after 4 to 6 write
+       picks, and each timeout switches after 40 to 44 cycles
+   * - Starvation
+     - Threshold 4, a blocked row miss passed by row hits of its bank
+     - It turns urgent, and once it can go no row hit of its bank passes it
+   * - Wait
+     - Limit 40, a row miss among row hits of other banks
+     - Picked from the urgent tier 40 to 48 cycles after allocation
+   * - Bank gap
+     - Two reads of one bank, ``bank_gap`` 0, 1, 2 and 4
+     - Picked ``bank_gap`` + 1 cycles apart
+   * - Hold end
+     - A coherent row hit held back by an urgent entry of its bank
+     - Picked 2 cycles after the urgent entry, ahead of a younger row miss
+   * - Due hold
+     - REFRESH_AWARE set. Before set 5 falls due, a row hit, a blocked row
+       hit, a write row hit and a row miss of the set are admitted on closed
+       banks. After it, a row hit, a coherent read, a QoS-urgent read, a
+       marked read and a forwarded read. Then every bank opens, the blocked
+       row hit is unblocked, a write to another set starts write mode, and
+       the level falls
+     - While the set is due, the row hit admitted before the level, the
+       coherent, urgent, marked and forwarded reads are picked and the others
+       are not. The set reads idle from the second cycle after the last of
+       those picks. The unblocked row hit is picked, and the write row hit is
+       picked in write mode. The held reads are picked 2 to 8 cycles after the
+       level falls
+   * - Due wait
+     - ``wait_limit`` 40 with set 3 due: a lone held read after its lookup, a
+       held write while a read of another set keeps read mode, and a held
+       read whose bank opens 30 cycles after its allocation
+     - ``set_idle`` of the set low in the allocation cycle and the two after
+       it and high from the third. The read and the write are picked from the
+       urgent tier 40 to 48 cycles after allocation, the write in read mode,
+       and the third read 40 to 48 cycles after its bank opens
+   * - Due, awareness off
+     - Set 5 due, a row miss read and a write row hit of the set
+     - The read is picked within 4 cycles of its allocation and the write is
+       picked. ``set_idle`` is low from the cycle after the allocation to the
+       cycle after the last pick, and high from then on
+
 Formal proofs
 -------------
 
@@ -1129,7 +1216,12 @@ Free list (8)           No item lost or duplicated with 1 or 2      Proved, PDR
 Counters (8, 4 banks)   Urgent after at most ``T + 1`` passes       Proved, k-induction
                         (RTL), urgent entry never passed and
                         picked within ``N - 1`` picks (model of
-                        the pick)
+                        the pick), wait-urgent exactly at
+                        ``wait_limit`` counted cycles, and an
+                        entry held by a due refresh urgent once
+                        it has been countable for ``wait_limit``
+                        cycles in a row (hold and counting term
+                        free)
 Credit counter (16, 4)  Count within 0 to ``Max``, no take at       Proved, PDR
                         zero, credits conserved
 Hazard CAM (8)          One tail per line, a tail for every line    Proved, k-induction
