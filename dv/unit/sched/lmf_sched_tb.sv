@@ -577,7 +577,7 @@ module lmf_sched_tb #(
         entry_bank[e] % NumBanksPerGroup;
   endfunction
 
-  // Bank of set s in bank group g
+  // Find the bank of a set in a bank group
   function automatic int bank_in_set(int set, int group);
     return (set / NumBanksPerGroup) * NumBankGroups * NumBanksPerGroup +
         group * NumBanksPerGroup + set % NumBanksPerGroup;
@@ -644,15 +644,11 @@ module lmf_sched_tb #(
     lookup_set <= next_lookup;
     alloc_in_flight = next_alloc.valid && !next_alloc.merged;
 
-    // Due levels of the sets, and their decode for each entry
+    // Flip the due levels now and then, and decode them for each entry
     if (traffic_on && !drain) begin
       for (int set = 0; set < NumBankSets; set++) begin
-        if (due_level[set] ? $urandom_range(
-                999
-            ) < due_fall_rate : $urandom_range(
-                999
-            ) < due_rise_rate)
-          due_level[set] = !due_level[set];
+        int rate = due_level[set] ? due_fall_rate : due_rise_rate;
+        if ($urandom_range(999) < rate) due_level[set] = !due_level[set];
       end
     end
     drive_due(next_alloc);
