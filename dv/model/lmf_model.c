@@ -302,6 +302,8 @@ static void subch_clear(struct subch_state *subch) {
   memcpy(subch->refresh_rise, kept.refresh_rise, sizeof(kept.refresh_rise));
   memcpy(subch->refresh_fall, kept.refresh_fall, sizeof(kept.refresh_fall));
   memcpy(subch->refresh_ever, kept.refresh_ever, sizeof(kept.refresh_ever));
+  memcpy(subch->set_due, kept.set_due, sizeof(kept.set_due));
+  memcpy(subch->set_busy, kept.set_busy, sizeof(kept.set_busy));
   subch->idle_level = kept.idle_level;
 }
 
@@ -383,6 +385,7 @@ int lmf_model_occupancy(int subch, int cls) {
 void lmf_model_reset(int64_t cycle) {
   lmf_advance(cycle);
   lmf_state.count.resets++;
+  lmf_state.refresh_aware = 0;
   lmf_state.ctrl_quiesce = 0;
   lmf_state.ctrl_quiesce_before = 0;
   lmf_state.ctrl_quiesce_cycle = (uint64_t)cycle;
@@ -475,6 +478,8 @@ void lmf_model_set_sched(int write_high, int write_low, int min_batch, int mode_
   lmf_state.starve_threshold = starve_threshold;
   lmf_state.bank_queue_max = bank_queue_max;
 }
+
+void lmf_model_set_refresh_aware(int aware) { lmf_state.refresh_aware = !!aware; }
 
 void lmf_model_set_qos(int prescale, int latency_coh, int latency_rt, int latency_be,
                        int latency_wr) {
@@ -1579,5 +1584,10 @@ int lmf_model_final(int64_t cycle) {
            "coherent tier, %llu AR taken under QUIESCE\n",
            (unsigned long long)count->marks, (unsigned long long)count->marked_picks,
            (unsigned long long)count->ar_quiesce);
+  if (!lmf_state.quiet)
+    printf("lmf_model: %llu picks of due sets judged against the due rule, %llu not judged, %llu "
+           "held picks; %llu picks the rule would have held with REFRESH_AWARE clear\n",
+           (unsigned long long)count->due_picks, (unsigned long long)count->due_unjudged,
+           (unsigned long long)count->due_held, (unsigned long long)count->due_would_hold);
   return lmf_state.errors;
 }

@@ -12,6 +12,7 @@
 #define LMF_ROB_TAGS 128
 #define LMF_BANKS 64
 #define LMF_RANKS 2
+#define LMF_SETS 8
 #define LMF_LINE_BYTES 64
 #define LMF_MAX_BEATS 256
 #define LMF_IDS 256
@@ -91,6 +92,7 @@ void lmf_model_set_qos(int prescale, int latency_coh, int latency_rt, int latenc
                        int latency_wr);
 void lmf_model_set_rob_lines(int port, int reserve, int cap);
 void lmf_model_set_rt_level(int port, int level);
+void lmf_model_set_refresh_aware(int aware);
 void lmf_model_quiesce(int quiesce, int64_t cycle);
 
 // AXI handshakes
@@ -117,6 +119,7 @@ int lmf_model_be_ret(int subch, int tag, const uint32_t *data, int error, int64_
 void lmf_model_be_evt(int subch, int rank, int bank_group, int bank, int row_open, int row,
                       int busy, int64_t cycle);
 void lmf_model_refresh(int subch, int rank, int busy, int64_t cycle);
+void lmf_model_set_refresh(int subch, int set, int due, int busy, int64_t cycle);
 void lmf_model_be_idle(int subch, int idle, int64_t cycle);
 int lmf_model_be_credit(int subch, int64_t cycle);
 

@@ -48,10 +48,49 @@ static uint64_t row_open_throughout(const struct bank_state *bank, uint32_t row,
   return newest->cycle ? newest->cycle : 1;
 }
 
+// ---------------------------------------------------------------------------
+// Refresh levels of the bank sets
+
+static int set_of(const struct req *req) { return req->dram.rank * 4 + req->dram.bank; }
+
+static void level_change(struct level_track *track, int high, uint64_t cycle) {
+  if (high == (track->changes & 1)) return;
+  track->cycle[track->changes % LMF_LEVEL_HISTORY] = cycle;
+  track->changes++;
+}
+
+// Find the level in the cycle and the cycle of the change that set it (0 before the first
+// change). Return 0 when that change has left the history.
+static int level_at(const struct level_track *track, uint64_t cycle, int *high, uint64_t *since) {
+  int oldest = track->changes > LMF_LEVEL_HISTORY ? track->changes - LMF_LEVEL_HISTORY : 0;
+  for (int i = track->changes - 1; i >= oldest; i--) {
+    uint64_t at = track->cycle[i % LMF_LEVEL_HISTORY];
+    if (at <= cycle) {
+      *high = !(i & 1);
+      *since = at;
+      return 1;
+    }
+  }
+  if (oldest > 0) return 0;
+  *high = 0;
+  *since = 0;
+  return 1;
+}
+
+// Tell whether the level surely stayed high (or low) in every cycle of [from, to]
+static int level_through(const struct level_track *track, int high, uint64_t from, uint64_t to) {
+  int level;
+  uint64_t since;
+  if (!level_at(track, to, &level, &since)) return 0;
+  return level == high && since <= from;
+}
+
 static int bank_ready_since(const struct subch_state *subch, const struct req *req, uint64_t from) {
   const struct bank_state *bank = &subch->bank[req->bank];
   int rank = req->dram.rank;
+  uint64_t set_from = from > LMF_BANK_MARGIN ? from - LMF_BANK_MARGIN : 0;
   if (subch->refresh_high[rank]) return 0;
+  if (!level_through(&subch->set_busy[set_of(req)], 0, set_from, lmf_state.now)) return 0;
 
   if (bank->events > 0) {
     const struct bank_event *newest = &bank->history[(bank->events - 1) % LMF_BANK_HISTORY];
@@ -119,8 +158,10 @@ int lmf_surely_not_candidate(const struct subch_state *subch, const struct req *
       return 1;
   }
 
-  // Rank in refresh from before the qualify cycle through the lookup
-  return subch->refresh_high[rank] && subch->refresh_rise[rank] + LMF_BANK_MARGIN <= lookup;
+  // Rank or set in refresh from before the qualify cycle through the lookup
+  if (subch->refresh_high[rank] && subch->refresh_rise[rank] + LMF_BANK_MARGIN <= lookup) return 1;
+  return lookup >= LMF_BANK_MARGIN && level_through(&subch->set_busy[set_of(req)], 1,
+                                                    lookup - LMF_BANK_MARGIN, lmf_state.now);
 }
 
 // Decide whether the entry was eligible for the whole window, as far as the model can tell,
@@ -238,7 +279,71 @@ static int surely_row_hit(const struct subch_state *subch, const struct req *req
   if (subch->refresh_ever[req->dram.rank] &&
       (subch->refresh_high[req->dram.rank] || subch->refresh_fall[req->dram.rank] >= event_cycle))
     return 0;
-  return 1;
+  return level_through(&subch->set_busy[set_of(req)], 0, event_cycle - 1, lmf_state.now);
+}
+
+// Tell whether the due rule surely left the entry alone in every qualify cycle from the cycle
+// on. Urgent, coherent and marked entries are never held.
+static int surely_not_held(const struct subch_state *subch, const struct req *req,
+                           uint64_t from) {
+  if (!lmf_state.refresh_aware || req->cls == LMF_CLASS_COH || req->forwarded) return 1;
+  if (lmf_marked_by(req, from, 1) || surely_urgent(req, from)) return 1;
+  return from > 0 && level_through(&subch->set_due[set_of(req)], 0, from - 1, lmf_state.now);
+}
+
+enum { DUE_CLEAR, DUE_FREE, DUE_HELD, DUE_UNKNOWN };
+
+// Scheduling, Due refreshes: judge the due hold of the qualify cycle of a pick event, with the
+// cycle in which the set's due level last rose before it
+static int due_hold(const struct subch_state *subch, const struct req *req, int tier,
+                    uint64_t cycle, uint64_t *rise) {
+  uint64_t qualify = cycle - LMF_QUALIFY_LAG;
+  int high;
+
+  // Take the due level of the cycle before qualify
+  if (cycle <= LMF_QUALIFY_LAG + 1) return DUE_UNKNOWN;
+  if (!level_at(&subch->set_due[set_of(req)], qualify - 1, &high, rise)) return DUE_UNKNOWN;
+  if (!high) return DUE_CLEAR;
+  if (req->admit_cycle > qualify) return DUE_UNKNOWN;
+
+  // Leave out the entries that must not wait
+  if (req->forwarded || req->cls == LMF_CLASS_COH) return DUE_FREE;
+  if (tier == LMF_TIER_URGENT || tier == LMF_TIER_COH) return DUE_FREE;
+  if (lmf_marked_by(req, cycle, 0)) return DUE_UNKNOWN;
+
+  // Hold entries admitted while due, and the others unless they are row hits
+  if (*rise + 1 <= req->admit_cycle) return DUE_HELD;
+  if (surely_row_hit(subch, req, cycle)) return DUE_FREE;
+  if (qualify < LMF_PIPE_WINDOW) return DUE_UNKNOWN;
+  if (row_open_sometime(&subch->bank[req->bank], req->dram.row, qualify - LMF_PIPE_WINDOW,
+                        qualify) != 0)
+    return DUE_UNKNOWN;
+  return DUE_HELD;
+}
+
+static int check_due_hold(int subch_index, const struct req *req, int tier, uint64_t cycle) {
+  const struct subch_state *subch = &lmf_state.subch[subch_index];
+  uint64_t rise = 0;
+  int verdict = due_hold(subch, req, tier, cycle, &rise);
+
+  // Count what the rule would hold with the field clear
+  if (!lmf_state.refresh_aware) {
+    if (verdict == DUE_HELD) lmf_state.count.due_would_hold++;
+    return 0;
+  }
+  if (verdict == DUE_CLEAR) return 0;
+  lmf_state.count.due_picks++;
+  if (verdict == DUE_UNKNOWN) lmf_state.count.due_unjudged++;
+  if (verdict != DUE_HELD) return 0;
+  lmf_state.count.due_held++;
+  return lmf_fail(cycle, lmf_where_subch(subch_index),
+                  "entry %d (set %d, admitted in cycle %llu) picked from the %s tier, but the "
+                  "due refresh of its set held it in cycle %llu: due since cycle %llu, %s "
+                  "(Interface specification, Scheduling)",
+                  req->entry, set_of(req), (unsigned long long)req->admit_cycle,
+                  lmf_tier_name[tier], (unsigned long long)(cycle - LMF_QUALIFY_LAG),
+                  (unsigned long long)rise,
+                  rise + 1 <= req->admit_cycle ? "admitted while due" : "not a row hit");
 }
 
 static int check_tier(int subch_index, struct req *req, int tier, int mode, uint64_t cycle) {
@@ -336,7 +441,8 @@ static int check_tier(int subch_index, struct req *req, int tier, int mode, uint
       other_tier = LMF_TIER_URGENT;
     else if (other->cls == LMF_CLASS_COH || lmf_marked_by(other, from, 1))
       other_tier = LMF_TIER_COH;
-    else if (settled && other->write == mode && !bank_may_mask(subch, other, cycle))
+    else if (settled && other->write == mode && !bank_may_mask(subch, other, cycle) &&
+             surely_not_held(subch, other, from))
       other_tier = surely_row_hit(subch, other, cycle) ? LMF_TIER_HIT : LMF_TIER_REST;
     else
       continue;
@@ -366,7 +472,8 @@ static struct req *surely_pending(const struct subch_state *subch, int write, ui
     struct req *other = subch->entry[e];
     if (!other || other == skip || other->write != write || other->source == LMF_SOURCE_COH)
       continue;
-    if (!lmf_surely_eligible(subch, other, from, 0)) continue;
+    if (!lmf_surely_eligible(subch, other, from, 0) || !surely_not_held(subch, other, from))
+      continue;
     if (!found) found = other;
     if (!count) break;
     (*count)++;
@@ -591,8 +698,22 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
       errors += lmf_fail(cycle, where,
                          "entry %d picked while rank %d has been in refresh since cycle %llu",
                          entry, rank, (unsigned long long)subch->refresh_rise[rank]);
+
+    // The set's level of the cycle before qualify keeps the bank from being ready
+    if (cycle > LMF_QUALIFY_LAG) {
+      int high;
+      uint64_t rise;
+      uint64_t qualify = (uint64_t)cycle - LMF_QUALIFY_LAG;
+      if (level_at(&subch->set_busy[set_of(req)], qualify - 1, &high, &rise) && high)
+        errors += lmf_fail(cycle, where,
+                           "entry %d picked, but set %d was in same-bank refresh in cycle %llu, "
+                           "since cycle %llu (Interface specification, Back-end interface)",
+                           entry, set_of(req), (unsigned long long)(qualify - 1),
+                           (unsigned long long)rise);
+    }
   }
   errors += check_tier(subch_index, req, tier, mode, (uint64_t)cycle);
+  errors += check_due_hold(subch_index, req, tier, (uint64_t)cycle);
   errors += check_mode_allows(subch_index, req, tier, mode, (uint64_t)cycle);
   errors += check_mode_change(subch_index, mode, (uint64_t)cycle);
   errors += check_due_merges(subch_index, req, (uint64_t)cycle);
@@ -833,6 +954,14 @@ void lmf_model_refresh(int subch_index, int rank, int busy, int64_t cycle) {
   if (!busy && subch->refresh_high[rank]) subch->refresh_fall[rank] = (uint64_t)cycle;
   if (busy) subch->refresh_ever[rank] = 1;
   subch->refresh_high[rank] = !!busy;
+}
+
+void lmf_model_set_refresh(int subch_index, int set, int due, int busy, int64_t cycle) {
+  struct subch_state *subch = &lmf_state.subch[subch_index & 1];
+  lmf_advance(cycle);
+  set &= LMF_SETS - 1;
+  level_change(&subch->set_due[set], !!due, (uint64_t)cycle);
+  level_change(&subch->set_busy[set], !!busy, (uint64_t)cycle);
 }
 
 void lmf_model_be_idle(int subch_index, int idle, int64_t cycle) {

@@ -22,6 +22,8 @@
 #define LMF_RECENT_PICKS 16
 #define LMF_GRANT_CHECKS 8
 #define LMF_BE_CREDITS 16
+#define LMF_LEVEL_HISTORY 16
+#define LMF_QUALIFY_LAG 3
 #define LMF_COH_CREDITS 16
 
 struct line;
@@ -158,6 +160,12 @@ struct bank_state {
   uint64_t last_pick;
 };
 
+// Changes of a level that starts low: even changes rise, odd ones fall
+struct level_track {
+  int changes;
+  uint64_t cycle[LMF_LEVEL_HISTORY];
+};
+
 struct cmd_record {
   int valid;
   uint64_t cycle;
@@ -216,6 +224,8 @@ struct subch_state {
   uint64_t refresh_rise[LMF_RANKS];
   uint64_t refresh_fall[LMF_RANKS];
   int refresh_ever[LMF_RANKS];
+  struct level_track set_due[LMF_SETS];
+  struct level_track set_busy[LMF_SETS];
   struct pick_record pick;
   struct cmd_record cmd;
   struct admit_check checks[4];
@@ -260,6 +270,7 @@ struct counts {
   uint64_t stale_returns, resets;
   uint64_t mode_judged, mode_changes_judged, merges_due, forwards_due, grants_judged;
   uint64_t acks_judged, urgent_judged, marks, marked_picks, ar_quiesce;
+  uint64_t due_picks, due_unjudged, due_held, due_would_hold;
 };
 
 struct lmf_model_state {
@@ -282,6 +293,7 @@ struct lmf_model_state {
   int min_batch;
   int mode_timeout;
   int wait_limit;
+  int refresh_aware;
   int qos_prescale;
   int qos_latency[LMF_CLASSES];
   int idle_reported;

@@ -534,7 +534,8 @@ static int bank_pick(int k, int write, int tier, int mode, int64_t cycle) {
   lmf_map_line(&map, (uint64_t)k << 7, &dram);
   errors = lmf_model_pick(0, k, tier, 0, mode, cycle);
   errors += lmf_model_be_cmd(0, write, dram.rank, dram.bank_group, dram.bank, (int)dram.row,
-                             dram.column, write ? 0 : k, 0, 0, words.data, words.mask, cycle);
+                             dram.column, write ? 0 : k, 0, tier == LMF_TIER_URGENT, words.data,
+                             words.mask, cycle);
   return errors;
 }
 
@@ -760,6 +761,168 @@ static void test_marks(void) {
   lmf_model_quiet(0);
 }
 
+// Entries k of bank_read and bank_write fall in set (k >> 3) & 3 of rank 0, and entry k opens
+// row 0 of bank group k & 7
+static void open_row(int k, int64_t cycle) {
+  lmf_model_be_evt(0, 0, k & 7, (k >> 3) & 3, 1, 0, 0, cycle);
+}
+
+// Admit reads 1 to 7 and 16 and 17 (sets 0 and 2) and row hit 10 of set 1, then pick the
+// others from the rest tier in settled read mode and return the faults of the last pick
+static int row_hit_rival(int aware, int due, int busy) {
+  lmf_model_init(0, 60);
+  lmf_model_set_refresh_aware(aware);
+  for (int k = 1; k <= 7; k++) bank_read(k, 100 + k);
+  bank_read(16, 116);
+  bank_read(17, 117);
+  lmf_model_set_refresh(0, 1, due, 0, 118);
+  bank_read(10, 120);
+  open_row(10, 150);
+  lmf_model_set_refresh(0, 1, due, busy, 180);
+  for (int k = 1; k <= 7; k++) EXPECT(bank_pick(k, 0, LMF_TIER_REST, 0, 200 + k) == 0);
+  EXPECT(bank_pick(16, 0, LMF_TIER_REST, 0, 208) == 0);
+  return bank_pick(17, 0, LMF_TIER_REST, 0, 209);
+}
+
+static void test_due_refresh(void) {
+  struct line_words zero;
+
+  printf("test_model: due refreshes and same-bank refresh\n");
+  lmf_model_quiet(1);
+  memset(&zero, 0, sizeof(zero));
+
+  // A read admitted while its set is due is held, with the field set only
+  for (int aware = 1; aware >= 0; aware--) {
+    lmf_model_init(0, 50);
+    lmf_model_set_refresh_aware(aware);
+    lmf_model_set_refresh(0, 0, 1, 0, 100);
+    bank_read(1, 110);
+    EXPECT(bank_pick(1, 0, LMF_TIER_REST, 0, 120) == aware);
+  }
+
+  // A row hit looked up before the rise goes, one looked up in the cycle of the rise is held
+  for (int late = 0; late <= 1; late++) {
+    lmf_model_init(0, 51);
+    lmf_model_set_refresh_aware(1);
+    open_row(1, 80);
+    if (late) lmf_model_set_refresh(0, 0, 1, 0, 150);
+    bank_read(1, 150 + late);
+    if (!late) lmf_model_set_refresh(0, 0, 1, 0, 150);
+    EXPECT(bank_pick(1, 0, LMF_TIER_HIT, 0, 170) == late);
+  }
+
+  // A fall of the level ends admitted-while-due, so the row hit goes after the next rise
+  lmf_model_init(0, 52);
+  lmf_model_set_refresh_aware(1);
+  open_row(1, 80);
+  lmf_model_set_refresh(0, 0, 1, 0, 100);
+  bank_read(1, 110);
+  lmf_model_set_refresh(0, 0, 0, 0, 120);
+  lmf_model_set_refresh(0, 0, 1, 0, 121);
+  EXPECT(bank_pick(1, 0, LMF_TIER_HIT, 0, 140) == 0);
+
+  // Urgent, coherent, marked and forwarded entries admitted while due are not held
+  lmf_model_init(0, 53);
+  lmf_model_set_refresh_aware(1);
+  lmf_model_set_sched(32, 8, 8, 128, 4, 16, 20, 16);
+  lmf_model_set_refresh(0, 0, 1, 0, 100);
+  bank_read(1, 110);
+  lmf_model_coh_req(LMF_COH_READ_LINE, 1, 2 << 7, zero.data, zero.mask, 110);
+  lmf_model_admit(0, 2, LMF_CLASS_COH, 3, 2 << 7, 0, 0, 0, 0, 2, 1, 112);
+  lmf_model_ar(0, 3, 3 << 13, 0, 6, LMF_BURST_INCR, 0, 2, 0, 111);
+  lmf_model_admit(0, 3, LMF_CLASS_BE, 0, 3 << 7, 0, 0, 0, 0, 3, 3, 113);
+  lmf_model_coh_req(LMF_COH_READ_LINE, 2, 3 << 7, zero.data, zero.mask, 113);
+  lmf_model_admit(0, 4, LMF_CLASS_COH, 3, 3 << 7, 0, 0, 0, 0, 4, 2, 115);
+  bank_write(5, 120);
+  lmf_model_ar(1, 6, 5 << 13, 0, 6, LMF_BURST_INCR, 0, 2, 0, 121);
+  lmf_model_admit(0, 6, LMF_CLASS_BE, 1, 5 << 7, 0, 0, 1, 5, 6, 6, 123);
+  EXPECT(lmf_model_error_count() == 0);
+  EXPECT(bank_pick(1, 0, LMF_TIER_URGENT, 0, 135) == 0);
+  EXPECT(bank_pick(2, 0, LMF_TIER_COH, 0, 140) == 0);
+  EXPECT(bank_pick(3, 0, LMF_TIER_COH, 0, 145) == 0);
+  EXPECT(lmf_model_pick(0, 6, LMF_TIER_HIT, 1, 0, 150) == 0);
+
+  // The due level of the third cycle before qualify decides: a rise in 150 holds picks from
+  // 154, and a fall in 170 frees them from 174
+  for (int k = 0; k < 4; k++) {
+    static const int pick_cycle[4] = {153, 154, 173, 174};
+    static const int faults[4] = {0, 1, 1, 0};
+    lmf_model_init(0, 54);
+    lmf_model_set_refresh_aware(1);
+    bank_read(1, 110);
+    lmf_model_set_refresh(0, 0, 1, 0, 150);
+    if (pick_cycle[k] > 160) lmf_model_set_refresh(0, 0, 0, 0, 170);
+    EXPECT(bank_pick(1, 0, LMF_TIER_REST, 0, pick_cycle[k]) == faults[k]);
+  }
+
+  // The busy level of a set stops its banks with the same timing
+  for (int k = 0; k < 4; k++) {
+    static const int pick_cycle[4] = {153, 154, 173, 174};
+    static const int faults[4] = {0, 1, 1, 0};
+    lmf_model_init(0, 55);
+    bank_read(1, 110);
+    lmf_model_set_refresh(0, 0, 0, 1, 150);
+    if (pick_cycle[k] > 160) lmf_model_set_refresh(0, 0, 0, 0, 170);
+    EXPECT(bank_pick(1, 0, LMF_TIER_REST, 0, pick_cycle[k]) == faults[k]);
+  }
+
+  // A row hit that is held, or whose set is in refresh, is no rival of a rest pick
+  EXPECT(row_hit_rival(0, 0, 0) == 1);
+  EXPECT(row_hit_rival(0, 1, 0) == 1);
+  EXPECT(row_hit_rival(1, 1, 0) == 0);
+  EXPECT(row_hit_rival(0, 0, 1) == 0);
+
+  // A held write is not pickable: a read in settled write mode and the end of write mode
+  for (int aware = 1; aware >= 0; aware--) {
+    lmf_model_init(0, 56);
+    lmf_model_set_refresh_aware(aware);
+    for (int k = 1; k <= 10; k++) bank_read(k, 100 + k);
+    lmf_model_set_refresh(0, 2, 1, 0, 115);
+    bank_write(16, 120);
+    for (int k = 1; k <= 8; k++) EXPECT(bank_pick(k, 0, LMF_TIER_REST, 1, 200 + k) == 0);
+    EXPECT(bank_pick(9, 0, LMF_TIER_REST, 1, 209) == !aware);
+  }
+  for (int aware = 1; aware >= 0; aware--) {
+    lmf_model_init(0, 57);
+    lmf_model_set_sched(32, 8, 8, 1000, 4, 16, 512, 16);
+    lmf_model_set_refresh_aware(aware);
+    for (int k = 1; k <= 3; k++) bank_read(k, 100 + k);
+    lmf_model_set_refresh(0, 2, 1, 0, 115);
+    bank_write(11, 120);
+    bank_write(16, 125);
+    EXPECT(bank_pick(11, 1, LMF_TIER_REST, 1, 200) == 0);
+    EXPECT(bank_pick(1, 0, LMF_TIER_REST, 0, 201) == !aware);
+  }
+
+  // A held read is not pending, so write mode may start
+  for (int aware = 1; aware >= 0; aware--) {
+    lmf_model_init(0, 58);
+    lmf_model_set_sched(32, 8, 8, 1000, 4, 16, 512, 16);
+    lmf_model_set_refresh_aware(aware);
+    lmf_model_set_refresh(0, 2, 1, 0, 100);
+    bank_read(1, 101);
+    bank_read(16, 116);
+    bank_read(17, 117);
+    bank_write(11, 120);
+    EXPECT(bank_pick(1, 0, LMF_TIER_REST, 0, 200) == 0);
+    EXPECT(bank_pick(11, 1, LMF_TIER_REST, 1, 201) == !aware);
+  }
+
+  // A coherent read counts toward wait_limit while its set is due, and not while it is in
+  // refresh
+  for (int busy = 0; busy <= 1; busy++) {
+    lmf_model_init(0, 59);
+    lmf_model_set_sched(32, 8, 8, 128, 4, 16, 20, 16);
+    lmf_model_set_refresh_aware(1);
+    lmf_model_set_refresh(0, 0, 1, busy, 100);
+    lmf_model_coh_req(LMF_COH_READ_LINE, 1, 0, zero.data, zero.mask, 100);
+    lmf_model_admit(0, 0, LMF_CLASS_COH, 3, 0, 0, 0, 0, 0, 0, 1, 102);
+    lmf_model_set_refresh(0, 0, 1, 0, 190);
+    EXPECT(bank_pick(0, 0, LMF_TIER_COH, 0, 200) == !busy);
+  }
+  lmf_model_quiet(0);
+}
+
 int main(void) {
   test_map();
   test_pattern();
@@ -773,6 +936,7 @@ int main(void) {
   test_mode_rules();
   test_admission_rules();
   test_marks();
+  test_due_refresh();
   printf("test_model: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }

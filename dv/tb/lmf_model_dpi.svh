@@ -28,6 +28,7 @@ import "DPI-C" function void lmf_model_set_qos(
 import "DPI-C" function void lmf_model_set_rob_lines(input int port, input int reserve,
                                                       input int cap);
 import "DPI-C" function void lmf_model_set_rt_level(input int port, input int level);
+import "DPI-C" function void lmf_model_set_refresh_aware(input int aware);
 import "DPI-C" function void lmf_model_quiesce(input int quiesce, input longint cycle);
 
 // AXI handshakes, seen at the ports
@@ -69,6 +70,8 @@ import "DPI-C" function void lmf_model_be_evt(
   input int row, input int busy, input longint cycle);
 import "DPI-C" function void lmf_model_refresh(
   input int subch, input int rank, input int busy, input longint cycle);
+import "DPI-C" function void lmf_model_set_refresh(
+  input int subch, input int set, input int due, input int busy, input longint cycle);
 import "DPI-C" function void lmf_model_be_idle(input int subch, input int idle, input longint cycle);
 import "DPI-C" function int lmf_model_be_credit(input int subch, input longint cycle);
 
