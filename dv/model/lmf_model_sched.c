@@ -221,16 +221,29 @@ static int urgency_possible(const struct req *req, uint64_t cycle) {
   return qos && qos <= cycle + LMF_URGENT_SLACK;
 }
 
-// Count the cycles each entry surely waited while eligible. Only entries that every mode
-// allows are counted, because the mode between two picks is not known.
+// Tell whether a due refresh surely held the entry in the cycle because the set was due from
+// the entry's lookup on. A marked entry is not held but counts its wait in either mode too.
+static int held_from_lookup(const struct subch_state *subch, const struct req *req,
+                            uint64_t cycle) {
+  if (!lmf_state.refresh_aware || req->forwarded || req->admit_cycle == 0) return 0;
+  return cycle > req->admit_cycle &&
+         level_through(&subch->set_due[set_of(req)], 1, req->admit_cycle - 1, cycle - 1);
+}
+
+// Count the cycles each entry surely waited while eligible. Only the entries that count
+// whatever the mode are followed, because the mode between two picks is not known: coherent
+// requests, and AXI entries in the cycles in which a due refresh surely held them.
 void lmf_count_waits(uint64_t from, uint64_t to) {
   for (int s = 0; s < LMF_SUBCH; s++) {
     struct subch_state *subch = &lmf_state.subch[s];
     for (int e = 0; e < LMF_ENTRIES; e++) {
       struct req *req = subch->entry[e];
-      if (!req || req->cls != LMF_CLASS_COH || req->wait_urgent_cycle) continue;
+      if (!req || req->wait_urgent_cycle) continue;
+      if (req->cls != LMF_CLASS_COH && !lmf_state.refresh_aware) continue;
       for (uint64_t t = from; t < to; t++) {
         if (t < LMF_PIPE_WINDOW || !lmf_surely_eligible(subch, req, t - LMF_PIPE_WINDOW, 0))
+          continue;
+        if (req->cls != LMF_CLASS_COH && !held_from_lookup(subch, req, t - LMF_PIPE_WINDOW))
           continue;
         req->wait_count++;
         if (req->wait_count >= (uint64_t)lmf_state.wait_limit) {
@@ -295,8 +308,8 @@ enum { DUE_CLEAR, DUE_FREE, DUE_HELD, DUE_UNKNOWN };
 
 // Scheduling, Due refreshes: judge the due hold of the qualify cycle of a pick event, with the
 // cycle in which the set's due level last rose before it
-static int due_hold(const struct subch_state *subch, const struct req *req, int tier,
-                    uint64_t cycle, uint64_t *rise) {
+static int due_hold(const struct subch_state *subch, const struct req *req, int tier, int mode,
+                    uint64_t cycle, uint64_t *rise, const char **reason) {
   uint64_t qualify = cycle - LMF_QUALIFY_LAG;
   int high;
 
@@ -306,25 +319,34 @@ static int due_hold(const struct subch_state *subch, const struct req *req, int 
   if (!high) return DUE_CLEAR;
   if (req->admit_cycle > qualify) return DUE_UNKNOWN;
 
-  // Leave out the entries that must not wait
+  // Leave out the entries that must not wait, and those the urgency checks judge
   if (req->forwarded || req->cls == LMF_CLASS_COH) return DUE_FREE;
   if (tier == LMF_TIER_URGENT || tier == LMF_TIER_COH) return DUE_FREE;
+  if (cycle > LMF_PIPE_WINDOW && surely_urgent(req, cycle - LMF_PIPE_WINDOW)) return DUE_FREE;
   if (lmf_marked_by(req, cycle, 0)) return DUE_UNKNOWN;
 
-  // Hold entries admitted while due, and the others unless they are row hits
+  // Hold entries admitted while due and row misses
+  *reason = "admitted while due";
   if (*rise + 1 <= req->admit_cycle) return DUE_HELD;
-  if (surely_row_hit(subch, req, cycle)) return DUE_FREE;
-  if (qualify < LMF_PIPE_WINDOW) return DUE_UNKNOWN;
-  if (row_open_sometime(&subch->bank[req->bank], req->dram.row, qualify - LMF_PIPE_WINDOW,
-                        qualify) != 0)
-    return DUE_UNKNOWN;
-  return DUE_HELD;
+  *reason = "not a row hit";
+  if (qualify >= LMF_PIPE_WINDOW &&
+      row_open_sometime(&subch->bank[req->bank], req->dram.row, qualify - LMF_PIPE_WINDOW,
+                        qualify) == 0)
+    return DUE_HELD;
+
+  // Hold row hits of the other mode's kind, which the settled mode of the window shows
+  if (!mode_settled(subch, mode, cycle)) return DUE_UNKNOWN;
+  *reason = "a row hit outside the current mode";
+  if (req->write != mode) return DUE_HELD;
+  return surely_row_hit(subch, req, cycle) ? DUE_FREE : DUE_UNKNOWN;
 }
 
-static int check_due_hold(int subch_index, const struct req *req, int tier, uint64_t cycle) {
+static int check_due_hold(int subch_index, const struct req *req, int tier, int mode,
+                          uint64_t cycle) {
   const struct subch_state *subch = &lmf_state.subch[subch_index];
+  const char *reason = "";
   uint64_t rise = 0;
-  int verdict = due_hold(subch, req, tier, cycle, &rise);
+  int verdict = due_hold(subch, req, tier, mode, cycle, &rise, &reason);
 
   // Count what the rule would hold with the field clear
   if (!lmf_state.refresh_aware) {
@@ -342,8 +364,7 @@ static int check_due_hold(int subch_index, const struct req *req, int tier, uint
                   "(Interface specification, Scheduling)",
                   req->entry, set_of(req), (unsigned long long)req->admit_cycle,
                   lmf_tier_name[tier], (unsigned long long)(cycle - LMF_QUALIFY_LAG),
-                  (unsigned long long)rise,
-                  rise + 1 <= req->admit_cycle ? "admitted while due" : "not a row hit");
+                  (unsigned long long)rise, reason);
 }
 
 static int check_tier(int subch_index, struct req *req, int tier, int mode, uint64_t cycle) {
@@ -713,7 +734,7 @@ int lmf_model_pick(int subch_index, int entry, int tier, int forwarded, int mode
     }
   }
   errors += check_tier(subch_index, req, tier, mode, (uint64_t)cycle);
-  errors += check_due_hold(subch_index, req, tier, (uint64_t)cycle);
+  errors += check_due_hold(subch_index, req, tier, mode, (uint64_t)cycle);
   errors += check_mode_allows(subch_index, req, tier, mode, (uint64_t)cycle);
   errors += check_mode_change(subch_index, mode, (uint64_t)cycle);
   errors += check_due_merges(subch_index, req, (uint64_t)cycle);

@@ -908,6 +908,33 @@ static void test_due_refresh(void) {
     EXPECT(bank_pick(11, 1, LMF_TIER_REST, 1, 201) == !aware);
   }
 
+  // A row hit looked up before the rise is held outside its own mode
+  for (int due = 0; due <= 1; due++) {
+    lmf_model_init(0, 61);
+    lmf_model_set_refresh_aware(1);
+    for (int k = 1; k <= 7; k++) bank_read(k, 100 + k);
+    bank_read(16, 116);
+    bank_write(8, 120);
+    open_row(8, 150);
+    lmf_model_set_refresh(0, 1, due, 0, 160);
+    for (int k = 1; k <= 7; k++) EXPECT(bank_pick(k, 0, LMF_TIER_REST, 0, 200 + k) == 0);
+    EXPECT(bank_pick(16, 0, LMF_TIER_REST, 0, 208) == 0);
+    EXPECT(bank_pick(8, 1, LMF_TIER_HIT, 0, 209) == due);
+  }
+
+  // A read held from its lookup counts toward wait_limit in any mode and turns urgent, so a
+  // rest pick after that is wrong
+  for (int aware = 1; aware >= 0; aware--) {
+    lmf_model_init(0, 62);
+    lmf_model_set_sched(32, 8, 8, 128, 4, 16, 20, 16);
+    lmf_model_set_refresh_aware(aware);
+    lmf_model_set_refresh(0, 0, 1, 0, 100);
+    bank_read(1, 110);
+    bank_read(16, 111);
+    EXPECT(bank_pick(16, 0, LMF_TIER_REST, 0, 170) == aware);
+    EXPECT(bank_pick(1, 0, LMF_TIER_URGENT, 0, 171) == 0);
+  }
+
   // A coherent read counts toward wait_limit while its set is due, and not while it is in
   // refresh
   for (int busy = 0; busy <= 1; busy++) {
