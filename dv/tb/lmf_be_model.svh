@@ -20,8 +20,71 @@ typedef struct {
   int bank;
 } be_event_t;
 
+// Bank sets of same-bank refresh: set = rank x 4 + bank
+function automatic int set_of_bank(int bank);
+  return (bank / (NumBankGroups * NumBanksPerGroup)) * NumBanksPerGroup + bank % NumBanksPerGroup;
+endfunction
+
+function automatic int set_of_dram(dram_addr_t dram);
+  return int'(dram.rank) * NumBanksPerGroup + int'(dram.bank);
+endfunction
+
+function automatic int bank_in_set(int set, int group);
+  return (set / NumBanksPerGroup) * NumBankGroups * NumBanksPerGroup + group * NumBanksPerGroup +
+      set % NumBanksPerGroup;
+endfunction
+
+typedef enum int {
+  RefreshAllBank,
+  RefreshSameBank
+} refresh_mode_e;
+
+typedef enum int {
+  SetRefreshEarly,
+  SetRefreshForced,
+  SetRefreshPlaced
+} set_refresh_kind_e;
+
+// One refresh level as the block sees it. Commands may reach the rank or set
+// in the first four cycles of the level and again from the fourth cycle after
+// it falls.
+class refresh_level;
+  localparam int Allowance = 4;
+  bit high;
+  longint unsigned rise;
+  bit ended;
+  longint unsigned ended_rise;
+  longint unsigned ended_fall;
+
+  function void update(bit level, longint unsigned cycle);
+    if (level && !high) rise = cycle;
+    if (!level && high) begin
+      ended = 1;
+      ended_rise = rise;
+      ended_fall = cycle;
+    end
+    high = level;
+  endfunction
+
+  // Keep the last finished level as well, because a new level can rise
+  // before the window of the last one has closed
+  function bit blocks(longint unsigned cycle);
+    if (high && cycle >= rise + Allowance) return 1;
+    return ended && cycle >= ended_rise + Allowance && cycle < ended_fall + Allowance;
+  endfunction
+
+  function bit fourth_cycle(longint unsigned cycle);
+    return high && cycle == rise + Allowance - 1;
+  endfunction
+
+  function string describe();
+    if (high) return $sformatf("high since cycle %0d", rise);
+    return $sformatf("high in cycles %0d to %0d", ended_rise, ended_fall - 1);
+  endfunction
+endclass
+
 class be_model;
-  localparam int RefreshSlack = 4;
+  localparam longint unsigned Never = '1;
   int subch;
   virtual lmf_be_if vif;
   int credits_total;
@@ -39,6 +102,14 @@ class be_model;
   int error_percent = 0;
   int close_percent = 0;
   int reset_policy = 0;  // 0 random, 1 finish, 2 drop
+
+  // Same-bank refresh: t_REFI, t_RFCsb, postponement limit and the spacing of
+  // early refreshes of one set
+  refresh_mode_e refresh_mode = RefreshAllBank;
+  int refresh_interval = 1404;
+  int set_refresh_length = 47;
+  int postpone_limit = 4;
+  int early_spacing = 152;
 
   // Reads of one line, by DRAM key, return this many cycles after they start
   longint unsigned slow_key = '1;
@@ -63,14 +134,52 @@ class be_model;
   bit driving_stale_return;
   bit driving_stale_credit;
   logic [NumRanks-1:0] refresh_reported;
-  longint unsigned refresh_rise[NumRanks];
+  refresh_level rank_level[NumRanks];
   logic idle_reported = 1'bx;
+
+  // Same-bank refresh schedule of each set
+  int owed[NumBankSets];
+  longint unsigned next_due[NumBankSets];
+  longint unsigned placed_refresh[NumBankSets];
+  bit set_refreshed[NumBankSets];
+  longint unsigned set_refresh_start[NumBankSets];
+  longint unsigned set_refresh_before[NumBankSets];
+  set_refresh_kind_e set_refresh_kind[NumBankSets];
+  longint unsigned set_refresh_starts[NumBankSets][$];
+  bit early_off[NumBankSets];
+  int lookup_refresh_delay[NumBankSets];
+  int admit_refresh_delay[NumBankSets];
+
+  // Busy time of the next command to a bank, where a test sets one
+  int busy_once[NumBanks];
+
+  // Set levels as driven and reported, with the due level's last rise and fall
+  logic [NumBankSets-1:0] due_reported;
+  logic [NumBankSets-1:0] set_busy_reported;
+  refresh_level set_level[NumBankSets];
+  longint unsigned due_rise[NumBankSets];
+  longint unsigned due_fall[NumBankSets];
+
+  // be_set_idle of the last three cycles, newest first, and the cycle through
+  // which an admission keeps each set's bit low
+  logic [NumBankSets-1:0] set_idle_seen[3];
+  longint unsigned idle_low_until[NumBankSets];
+  longint unsigned idle_rise[NumBankSets];
+  int admitted_sets[$];
+  bit admitted_new[$];
 
   longint unsigned commands;
   longint unsigned read_commands;
   longint unsigned write_commands;
   longint unsigned returns_sent;
   longint unsigned refresh_delays;
+  longint unsigned rank_refreshes;
+  longint unsigned set_refresh_delays;
+  longint unsigned early_refreshes;
+  longint unsigned forced_refreshes;
+  longint unsigned placed_refreshes;
+  longint unsigned missed_deadlines;
+  longint unsigned fourth_cycle_commands;
   longint unsigned last_command_cycle;
   longint unsigned credits_empty_cycles;
   longint unsigned sampled_cycle;
@@ -79,8 +188,26 @@ class be_model;
     this.subch = subch;
     this.vif = vif;
     this.credits_total = credits_total;
-    for (int rank = 0; rank < NumRanks; rank++) refresh_offset[rank] = 97 + 211 * rank + 17 * subch;
+    for (int rank = 0; rank < NumRanks; rank++) begin
+      refresh_offset[rank] = 97 + 211 * rank + 17 * subch;
+      rank_level[rank] = new();
+    end
     refresh_reported = '0;
+    due_reported = '0;
+    set_busy_reported = '0;
+    for (int set = 0; set < NumBankSets; set++) begin
+      set_level[set] = new();
+      next_due[set] = Never;
+      placed_refresh[set] = Never;
+      set_refresh_before[set] = Never;
+      due_fall[set] = Never;
+      idle_low_until[set] = Never;
+      idle_rise[set] = Never;
+      lookup_refresh_delay[set] = -1;
+      admit_refresh_delay[set] = -1;
+    end
+    foreach (busy_once[bank]) busy_once[bank] = -1;
+    foreach (set_idle_seen[age]) set_idle_seen[age] = '0;
   endfunction
 
   function bit holds_nothing();
@@ -92,6 +219,7 @@ class be_model;
   endfunction
 
   function bit in_refresh(int rank, longint unsigned cycle);
+    if (refresh_mode != RefreshAllBank) return 0;
     if (refresh_period == 0 || cycle < refresh_offset[rank]) return 0;
     return ((cycle - refresh_offset[rank]) % refresh_period) < refresh_length;
   endfunction
@@ -101,10 +229,100 @@ class be_model;
     return cycle - ((cycle - refresh_offset[rank]) % refresh_period) + refresh_length;
   endfunction
 
-  // The bank has finished its last command and its rank is out of refresh
+  // The bank has finished its last command and neither its rank nor its set
+  // is in refresh
   function bit bank_free(int bank, longint unsigned cycle);
     return bank_ready[bank] <= cycle &&
-        !in_refresh(bank / (NumBankGroups * NumBanksPerGroup), cycle);
+        !in_refresh(bank / (NumBankGroups * NumBanksPerGroup), cycle) &&
+        !set_in_refresh(set_of_bank(bank), cycle);
+  endfunction
+
+  // Same-bank refresh of a set in a cycle, from the last two refreshes
+  function bit set_in_refresh(int set, longint unsigned cycle);
+    if (refresh_mode != RefreshSameBank || !set_refreshed[set]) return 0;
+    if (cycle >= set_refresh_start[set]) begin
+      return cycle < set_refresh_start[set] + longint'(set_refresh_length);
+    end
+    return set_refresh_before[set] != Never && cycle >= set_refresh_before[set] &&
+        cycle < set_refresh_before[set] + longint'(set_refresh_length);
+  endfunction
+
+  // Every bank of the set has finished its last command
+  function bit set_banks_free(int set, longint unsigned cycle);
+    for (int group = 0; group < NumBankGroups; group++) begin
+      if (bank_ready[bank_in_set(set, group)] > cycle) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Restart the same-bank schedule: each set owes nothing and falls due at
+  // its own offset within t_REFI
+  function void start_same_bank(longint unsigned now);
+    refresh_mode = RefreshSameBank;
+    for (int set = 0; set < NumBankSets; set++) begin
+      owed[set] = 0;
+      next_due[set] = now + longint'((2 * set + subch) * refresh_interval / (2 * NumBankSets));
+      placed_refresh[set] = Never;
+    end
+  endfunction
+
+  // Restart all-bank refresh of each rank with its usual offset
+  function void start_all_bank(longint unsigned now, int period, int length);
+    refresh_mode = RefreshAllBank;
+    refresh_period = period;
+    refresh_length = length;
+    for (int rank = 0; rank < NumRanks; rank++) begin
+      refresh_offset[rank] = int'(now) + 97 + 211 * rank + 17 * subch;
+    end
+  endfunction
+
+  // Leave the due times to the test
+  function void stop_due_times();
+    for (int set = 0; set < NumBankSets; set++) next_due[set] = Never;
+  endfunction
+
+  // The set falls due at the cycle and every t_REFI after it
+  function void place_due(int set, longint unsigned cycle);
+    next_due[set] = cycle;
+  endfunction
+
+  // Keep the next command to the bank busy for a chosen time
+  function void busy_next_command(int bank, int cycles);
+    busy_once[bank] = cycles;
+  endfunction
+
+  // Start a refresh of the set a delay after the admit event of the next
+  // request to it, seen as its be_set_idle falling in the lookup cycle. The
+  // set must read idle when this is armed.
+  function void refresh_after_lookup(int set, int delay);
+    lookup_refresh_delay[set] = delay;
+  endfunction
+
+  // The same from the admit event itself, for a set that does not read idle.
+  // The back end sees the event at the end of its cycle, so the delay is at
+  // least one.
+  function void refresh_after_admit(int set, int delay);
+    admit_refresh_delay[set] = delay < 1 ? 1 : delay;
+  endfunction
+
+  // A refresh of the set starts at the cycle whatever the set holds
+  function void place_refresh(int set, longint unsigned cycle);
+    placed_refresh[set] = cycle;
+  endfunction
+
+  function bit set_due(int set);
+    return owed[set] > 0;
+  endfunction
+
+  // Refreshes of the set whose level was high in some cycle of a span
+  function int refreshes_overlapping(int set, longint unsigned first, longint unsigned last);
+    int count = 0;
+    for (int i = 0; i < set_refresh_starts[set].size(); i++) begin
+      if (set_refresh_starts[set][i] <= last &&
+          set_refresh_starts[set][i] + longint'(set_refresh_length) > first)
+        count++;
+    end
+    return count;
   endfunction
 
   function line_data_t read_line(longint unsigned key);
@@ -118,8 +336,70 @@ class be_model;
     in_reset = !vif.rst_n;
 
     report_inputs(cycle);
+    check_set_idle(cycle);
     if (vif.cmd_valid === 1'b1) take_command(vif.cmd, cycle);
     sampled_cycle = cycle;
+  endfunction
+
+  // An admit event of the set, noted by the environment before this edge's
+  // sample
+  function void note_admit(int set, bit new_entry);
+    admitted_sets.push_back(set);
+    admitted_new.push_back(new_entry);
+  endfunction
+
+  // be_set_idle must be low in the cycle of an admit event and the cycle
+  // before, and for a new entry that is not forwarded in the two cycles after
+  function void check_set_idle(longint unsigned cycle);
+    logic [NumBankSets-1:0] idle;
+    for (int set = 0; set < NumBankSets; set++) idle[set] = vif.set_idle[set] === 1'b1;
+    set_idle_seen[2] = set_idle_seen[1];
+    set_idle_seen[1] = set_idle_seen[0];
+    set_idle_seen[0] = idle;
+    for (int set = 0; set < NumBankSets; set++) begin
+      if (idle[set] && !set_idle_seen[1][set]) idle_rise[set] = cycle;
+
+      // A lookup to an idle set drops its bit in the lookup cycle, the
+      // earliest sign of a request that a back end can act on
+      if (!idle[set] && set_idle_seen[1][set] && vif.rst_n && lookup_refresh_delay[set] >= 0) begin
+        place_refresh(set, cycle + 1 + longint'(lookup_refresh_delay[set]));
+        lookup_refresh_delay[set] = -1;
+      end
+    end
+    if (!vif.rst_n) begin
+      admitted_sets.delete();
+      admitted_new.delete();
+      return;
+    end
+    foreach (admitted_sets[i]) begin
+      int set = admitted_sets[i];
+      if (admit_refresh_delay[set] >= 0) begin
+        place_refresh(set, cycle + longint'(admit_refresh_delay[set]));
+        admit_refresh_delay[set] = -1;
+      end
+      if (set_idle_seen[0][set] || set_idle_seen[1][set]) begin
+        error($sformatf(
+              "subch %0d: be_set_idle of set %0d high %s an admit event of the set",
+              subch,
+              set,
+              set_idle_seen[0][set] ? "in the cycle of" : "in the cycle before"
+              ));
+      end
+      if (admitted_new[i] && (idle_low_until[set] == Never || idle_low_until[set] < cycle + 2)) begin
+        idle_low_until[set] = cycle + 2;
+      end
+    end
+    admitted_sets.delete();
+    admitted_new.delete();
+    for (int set = 0; set < NumBankSets; set++) begin
+      if (idle[set] && idle_low_until[set] != Never && cycle <= idle_low_until[set]) begin
+        error($sformatf(
+              "subch %0d: be_set_idle of set %0d high within two cycles of a new entry's admit event",
+              subch,
+              set
+              ));
+      end
+    end
   endfunction
 
   // Report be_idle again at the reset edge, because the model opens the
@@ -131,6 +411,7 @@ class be_model;
     block_open = 0;
     idle_reported = 1'bx;
     epoch++;
+    for (int set = 0; set < NumBankSets; set++) idle_low_until[set] = Never;
     for (int tag = 0; tag < RobLines; tag++) tag_pending[tag] = 0;
     drop = (reset_policy == 2) || (reset_policy == 0 && $urandom_range(1) == 1);
     if (returns.size() > 0)
@@ -167,7 +448,23 @@ class be_model;
       if (vif.refresh_busy[rank] !== refresh_reported[rank]) begin
         lmf_model_refresh(subch, rank, vif.refresh_busy[rank], cycle);
         refresh_reported[rank] = vif.refresh_busy[rank];
-        if (vif.refresh_busy[rank]) refresh_rise[rank] = cycle;
+        rank_level[rank].update(vif.refresh_busy[rank] === 1'b1, cycle);
+        if (vif.refresh_busy[rank] === 1'b1) rank_refreshes++;
+      end
+    end
+    for (int set = 0; set < NumBankSets; set++) begin
+      if (vif.set_refresh_due[set] !== due_reported[set] ||
+          vif.set_refresh_busy[set] !== set_busy_reported[set]) begin
+        lmf_model_set_refresh(subch, set, vif.set_refresh_due[set], vif.set_refresh_busy[set],
+                              cycle);
+        if (vif.set_refresh_due[set] === 1'b1 && due_reported[set] !== 1'b1) begin
+          due_rise[set] = cycle;
+          due_fall[set] = Never;
+        end
+        if (vif.set_refresh_due[set] !== 1'b1 && due_reported[set] === 1'b1) due_fall[set] = cycle;
+        due_reported[set] = vif.set_refresh_due[set];
+        set_busy_reported[set] = vif.set_refresh_busy[set];
+        set_level[set].update(vif.set_refresh_busy[set] === 1'b1, cycle);
       end
     end
 
@@ -194,6 +491,7 @@ class be_model;
     int rc;
     int bank;
     int rank;
+    int set;
     bit miss;
     longint unsigned start;
     longint unsigned key;
@@ -236,19 +534,42 @@ class be_model;
     last_command_cycle = cycle;
     bank = int'(bank_of(cmd.dram));
     rank = int'(cmd.dram.rank);
+    set = set_of_bank(bank);
 
-    // Banks of a refreshing rank are busy; allow for the pick pipeline
-    if (refresh_reported[rank] === 1'b1 && refresh_rise[rank] + RefreshSlack <= cycle) begin
+    // Refresh windows of the rank and the set
+    if (rank_level[rank].blocks(cycle)) begin
       error($sformatf(
-            "subch %0d: command to rank %0d, in refresh since cycle %0d",
-            subch,
-            rank,
-            refresh_rise[rank]
+            "subch %0d: command to rank %0d, refresh level %s", subch, rank, rank_level[rank].describe()
             ));
     end
-    key   = dram_key(subch, cmd.dram);
+    if (set_level[set].blocks(cycle)) begin
+      error($sformatf(
+            "subch %0d: command to set %0d, same-bank refresh level %s",
+            subch,
+            set,
+            set_level[set].describe()
+            ));
+    end
+    if (set_level[set].fourth_cycle(cycle)) begin
+      fourth_cycle_commands++;
+      cover_hit("be_set_refresh_fourth_cycle");
+    end
 
-    // Bank timing, delayed by refresh of the rank
+    // No command within two cycles of be_set_idle high
+    for (int age = 0; age < 3; age++) begin
+      if (set_idle_seen[age][set]) begin
+        error($sformatf(
+              "subch %0d: command to set %0d with be_set_idle high %s",
+              subch,
+              set,
+              age == 0 ? "in the same cycle" : $sformatf("%0d cycles before", age)
+              ));
+      end
+    end
+
+    key = dram_key(subch, cmd.dram);
+
+    // Bank timing, delayed by refresh of the rank or the set
     start = cycle;
     if (bank_ready[bank] > start) start = bank_ready[bank];
     if (in_refresh(rank, start)) begin
@@ -256,8 +577,24 @@ class be_model;
       refresh_delays++;
       cover_hit($sformatf("be_refresh_delay_rank%0d", rank));
     end
+    if (set_in_refresh(set, start)) begin
+      start = (start >= set_refresh_start[set] ? set_refresh_start[set] : set_refresh_before[set]) +
+          longint'(set_refresh_length);
+      set_refresh_delays++;
+      cover_hit($sformatf("be_set_refresh_delay_rank%0d", rank));
+    end
+    if (set_level[set].high && start < set_level[set].rise + longint'(set_refresh_length)) begin
+      error($sformatf(
+            "subch %0d: command to set %0d in its refresh level starts at %0d, before the refresh ends",
+            subch,
+            set,
+            start
+            ));
+    end
     miss = !(row_open[bank] && open_row[bank] == cmd.dram.row);
-    bank_ready[bank] = start + longint'(busy_cycles) + (miss ? longint'(row_miss_extra) : 0);
+    bank_ready[bank] = start + longint'(busy_once[bank] >= 0 ? busy_once[bank] : busy_cycles) +
+        (miss ? longint'(row_miss_extra) : 0);
+    busy_once[bank] = -1;
     open_row[bank] = cmd.dram.row;
     row_open[bank] = ($urandom_range(99) >= close_percent);
 
@@ -365,7 +702,83 @@ class be_model;
 
     for (int rank = 0; rank < NumRanks; rank++) refresh[rank] = in_refresh(rank, next);
     vif.refresh_busy <= refresh;
+    drive_set_refresh(next);
 
     vif.idle <= (pick < 0) && !credit_now && holds_nothing();
+  endfunction
+
+  function void start_set_refresh(int set, longint unsigned cycle, set_refresh_kind_e kind);
+    set_refresh_before[set] = set_refreshed[set] ? set_refresh_start[set] : Never;
+    set_refresh_start[set] = cycle;
+    set_refreshed[set] = 1;
+    set_refresh_kind[set] = kind;
+    set_refresh_starts[set].push_back(cycle);
+    if (set_refresh_starts[set].size() > 32) void'(set_refresh_starts[set].pop_front());
+    if (owed[set] > 0) owed[set]--;
+    case (kind)
+      SetRefreshEarly: begin
+        early_refreshes++;
+        cover_hit("sb_refresh_early");
+      end
+      SetRefreshForced: begin
+        forced_refreshes++;
+        cover_hit("sb_refresh_forced");
+      end
+      default: placed_refreshes++;
+    endcase
+  endfunction
+
+  // Due and busy levels of each set for the cycle after the edge just
+  // sampled. A set refreshes early once it owes a refresh, read idle in the
+  // cycle before, has no command in progress and last started a refresh at
+  // least early_spacing cycles ago, and it is forced at a due time that finds
+  // the count at the limit.
+  function void drive_set_refresh(longint unsigned next);
+    logic [NumBankSets-1:0] due;
+    logic [NumBankSets-1:0] busy;
+    if (refresh_mode != RefreshSameBank) begin
+      vif.set_refresh_due  <= '0;
+      vif.set_refresh_busy <= '0;
+      return;
+    end
+    for (int set = 0; set < NumBankSets; set++) begin
+      if (placed_refresh[set] <= next) begin
+        placed_refresh[set] = Never;
+        if (set_in_refresh(set, next)) begin
+          error($sformatf("subch %0d: refresh of set %0d placed while the set refreshes", subch, set));
+        end else begin
+          start_set_refresh(set, next, SetRefreshPlaced);
+        end
+      end
+
+      if (next_due[set] <= next) begin
+        next_due[set] = next + longint'(refresh_interval);
+        if (owed[set] < postpone_limit) begin
+          owed[set]++;
+        end else if (set_in_refresh(set, next)) begin
+          missed_deadlines++;
+          error($sformatf(
+                "subch %0d: set %0d missed its refresh deadline at cycle %0d, %0d refreshes owed while it refreshes",
+                subch,
+                set,
+                next,
+                owed[set]
+                ));
+        end else begin
+          start_set_refresh(set, next, SetRefreshForced);
+          owed[set]++;
+        end
+      end
+
+      if (owed[set] > 0 && !early_off[set] && !set_in_refresh(set, next) && set_idle_seen[0][set] &&
+          set_banks_free(set, next) &&
+          (!set_refreshed[set] || next >= set_refresh_start[set] + longint'(early_spacing))) begin
+        start_set_refresh(set, next, SetRefreshEarly);
+      end
+      due[set]  = owed[set] > 0;
+      busy[set] = set_in_refresh(set, next);
+    end
+    vif.set_refresh_due  <= due;
+    vif.set_refresh_busy <= busy;
   endfunction
 endclass

@@ -31,6 +31,19 @@ class lmf_env;
   longint unsigned entry_admitted[NumSubch][PoolEntries];
   longint unsigned bank_picked[NumSubch][NumBanks];
 
+  // Bank set of each entry, whether it came from the coherent port, and the
+  // rise of its set's due level if the set was due at its lookup
+  int entry_set[NumSubch][PoolEntries];
+  bit entry_coherent[NumSubch][PoolEntries];
+  longint unsigned entry_due_rise[NumSubch][PoolEntries];
+
+  // SCH_BANK.REFRESH_AWARE as the block holds it, and the picks of entries
+  // that the due rule holds: admitted while due, not urgent, not coherent and
+  // not forwarded, counted with the field set and clear
+  bit refresh_aware;
+  longint unsigned due_rule_picks[NumSubch][2];
+  longint unsigned held_urgent_picks[NumSubch];
+
   // ROB lines held per port and half, counted from admissions to the end of
   // each line request on R, so it includes lines already in the R buffer
   longint unsigned rob_admits[NumAxiPorts][NumSubch];
@@ -144,6 +157,7 @@ class lmf_env;
     lmf_model_set_sched(sched.write_high, sched.write_low, sched.min_batch, sched.mode_timeout,
                         sched.bank_gap, sched.starve_threshold, sched.wait_limit,
                         admit.bank_queue_max);
+    lmf_model_set_refresh_aware(0);
     for (int port = 0; port < NumAxiPorts; port++) begin
       lmf_model_set_rob_lines(port, admit.rob_reserve[port], admit.rob_cap[port]);
       rob_limit[port] = int'(admit.rob_cap[port]);
@@ -191,6 +205,7 @@ class lmf_env;
       end
       foreach (w_owed[port]) w_owed[port] = 0;
       quiesce = 0;
+      refresh_aware = 0;
       if (!home.in_reset) home.enter_reset();
       lmf_model_reset(now);
       load_model_config();
@@ -216,10 +231,12 @@ class lmf_env;
         if (master[port].vif.wvalid && master[port].vif.wready) w_owed[port]--;
       end
       track_ctrl_write(now);
+      track_sched_write();
       for (int subch = 0; subch < NumSubch; subch++) begin
         admit = events.admit_evt[subch];
         if (admit.valid === 1'b1) begin
           admits[subch]++;
+          backend[subch].note_admit(set_of_line(admit.line), !admit.merged && !admit.forwarded);
           if (admit.merged) merges[subch]++;
           else track_admit(subch, admit, now);
           if (!admit.write && admit.source < NumAxiPorts) rob_admits[admit.source][subch]++;
@@ -312,19 +329,65 @@ class lmf_env;
     lmf_model_quiesce(int'(quiesce), now);
   endfunction
 
+  // SCH_BANK writes take effect like CTRL writes; only REFRESH_AWARE is kept
+  function void track_sched_write();
+    virtual lmf_apb_if vif = apb.vif;
+    if (vif.psel !== 1'b1 || vif.penable !== 1'b1 || vif.pwrite !== 1'b1) return;
+    if (vif.pready !== 1'b1 || vif.pslverr === 1'b1) return;
+    if (vif.paddr != 12'h168 || vif.pstrb[2] !== 1'b1) return;
+    refresh_aware = vif.pwdata[16];
+  endfunction
+
+  function int set_of_line(line_addr_t line);
+    int decoded_subch;
+    dram_addr_t dram;
+    bit beyond;
+    line_ref.decode(line, decoded_subch, dram, beyond);
+    return set_of_dram(dram);
+  endfunction
+
   function void track_admit(int subch, admit_evt_t admit, longint unsigned now);
     int decoded_subch;
     dram_addr_t dram;
     bit beyond;
+    int set;
     line_ref.decode(admit.line, decoded_subch, dram, beyond);
+    set = set_of_dram(dram);
     entry_valid[subch][admit.entry] = 1;
     entry_bank[subch][admit.entry] = int'(bank_of(dram));
     entry_admitted[subch][admit.entry] = now;
+    entry_set[subch][admit.entry] = set;
+    entry_coherent[subch][admit.entry] = admit.source == SourceCoh;
+
+    // The back end has reported levels up to the lookup cycle, the cycle before
+    entry_due_rise[subch][admit.entry] = backend[subch].due_reported[set] === 1'b1 ?
+        backend[subch].due_rise[set] : be_model::Never;
+  endfunction
+
+  // Whether an entry was admitted while its set was due and the level stayed
+  // high through the cycle before its qualify cycle, three cycles before the
+  // pick event
+  function bit admitted_while_due(int subch, int entry, longint unsigned now);
+    int set = entry_set[subch][entry];
+    be_model backend_model = backend[subch];
+    if (entry_due_rise[subch][entry] == be_model::Never) return 0;
+    if (backend_model.due_rise[set] != entry_due_rise[subch][entry]) return 0;
+    return backend_model.due_reported[set] === 1'b1 || backend_model.due_fall[set] + 3 >= now;
   endfunction
 
   function void track_pick(int subch, pick_evt_t pick, longint unsigned now);
     if (entry_valid[subch][pick.entry]) begin
       bank_picked[subch][entry_bank[subch][pick.entry]] = now;
+      if (!pick.forwarded && !entry_coherent[subch][pick.entry] &&
+          admitted_while_due(subch, pick.entry, now)) begin
+        if (pick.tier != TierUrgent) begin
+          due_rule_picks[subch][refresh_aware]++;
+        end else if (refresh_aware &&
+                     backend[subch].due_reported[entry_set[subch][pick.entry]] === 1'b1) begin
+          held_urgent_picks[subch]++;
+          cover_hit("sb_held_urgent_pick");
+        end
+      end
     end
     entry_valid[subch][pick.entry] = 0;
   endfunction

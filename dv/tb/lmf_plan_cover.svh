@@ -69,6 +69,12 @@ class lmf_plan_cover;
       bins coh_into_full_pool = {58};
       bins coh_quiesce_credits_unspent = {59};
       bins coh_reset_in_flight = {60};
+      bins be_set_refresh_delay_rank0 = {61};
+      bins be_set_refresh_delay_rank1 = {62};
+      bins be_set_refresh_fourth_cycle = {63};
+      bins sb_refresh_early = {64};
+      bins sb_refresh_forced = {65};
+      bins sb_held_urgent_pick = {66};
     }
   endgroup
 
@@ -134,7 +140,13 @@ class lmf_plan_cover;
         "coh_req_op2",
         "coh_into_full_pool",
         "coh_quiesce_credits_unspent",
-        "coh_reset_in_flight"
+        "coh_reset_in_flight",
+        "be_set_refresh_delay_rank0",
+        "be_set_refresh_delay_rank1",
+        "be_set_refresh_fourth_cycle",
+        "sb_refresh_early",
+        "sb_refresh_forced",
+        "sb_held_urgent_pick"
     };
     plan_cg = new();
     foreach (names[i]) index[names[i]] = i;

@@ -243,8 +243,8 @@ module lmf_tb;
     assign pick_valids[subch]  = evt.pick_evt[subch].valid;
   end
 
-  logic [31:0] control_outputs;
-  assign control_outputs = 32'({
+  logic [63:0] control_outputs;
+  assign control_outputs = 64'({
     axi_awready,
     axi_wready,
     axi_arready,
@@ -257,11 +257,12 @@ module lmf_tb;
     apb.pready,
     apb.irq,
     admit_valids,
-    pick_valids
+    pick_valids,
+    be_set_idle
   });
 
   // Outputs that must be low in reset
-  logic [10:0] active_outputs;
+  logic [11:0] active_outputs;
   assign active_outputs = {
     |axi_awready,
     |axi_wready,
@@ -273,11 +274,12 @@ module lmf_tb;
     coh_rsp_valid,
     |{admit_valids, pick_valids},
     apb.irq,
-    apb.pready
+    apb.pready,
+    |be_set_idle
   };
 
   function automatic string active_names();
-    string names[11] = '{
+    string names[12] = '{
         "awready",
         "wready",
         "arready",
@@ -288,11 +290,12 @@ module lmf_tb;
         "coh_rsp_valid",
         "event valid",
         "irq",
-        "pready"
+        "pready",
+        "be_set_idle"
     };
     string list = "";
-    for (int i = 0; i < 11; i++) begin
-      if (active_outputs[10-i]) list = {list, list == "" ? "" : " ", names[i]};
+    for (int i = 0; i < 12; i++) begin
+      if (active_outputs[11-i]) list = {list, list == "" ? "" : " ", names[i]};
     end
     return list;
   endfunction

@@ -594,7 +594,7 @@ class csr_map;
         32'h007F7F7F);
     add(12'h160, "SCH_WATERMARK", AccessProt, 32'h00080820, 32'h007F7F7F);
     add(12'h164, "SCH_TIMEOUT", AccessProt, 32'h02000080, 32'h0FFF03FF);
-    add(12'h168, "SCH_BANK", AccessProt, 32'h00001004, 32'h0000FF0F);
+    add(12'h168, "SCH_BANK", AccessProt, 32'h00001004, 32'h0001FF0F);
     add(12'h180, "QOS_RT_LEVEL", AccessProt, 32'h000C0C0C, 32'h000F0F0F);
     add(12'h184, "QOS_RATE", AccessProt, 32'h0, 32'h00FFFFFF);
     add(12'h188, "QOS_BURST", AccessProt, 32'h00101010, 32'h00FFFFFF);
@@ -739,6 +739,7 @@ class csr_map;
     lmf_model_set_sched(field(watermark, 0, 7), field(watermark, 8, 7), field(watermark, 16, 7),
                         int'(timeout & 32'h3ff), field(bank, 0, 4), field(bank, 8, 8),
                         int'((timeout >> 16) & 32'hfff), field(value[12'h14C], 0, 6));
+    lmf_model_set_refresh_aware(int'(bank[16]));
     for (int port = 0; port < NumAxiPorts; port++) begin
       lmf_model_set_rob_lines(port, field(value[12'h148], 8 * port, 7),
                               field(value[12'h154], 8 * port, 7));
