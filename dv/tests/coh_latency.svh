@@ -29,6 +29,11 @@ class coh_latency_test extends coh_test_base;
     end
   endfunction
 
+  virtual function string refresh_text(lmf_env env);
+    return $sformatf("refresh every %0d cycles for %0d", env.backend[0].refresh_period,
+                     env.backend[0].refresh_length);
+  endfunction
+
   // Row hits to one bank in each subchannel, as best-effort single-line reads and, with
   // axi_writes, full-line writes as well
   virtual task feed_axi(lmf_env env);
@@ -124,8 +129,7 @@ class coh_latency_test extends coh_test_base;
              env.cycle(), name, bank, hit_row, same_bank_reads);
     $display("[%0d] %s: AXI %s to that bank", env.cycle(), name,
              axi_writes ? "reads and writes" : "reads");
-    $display("[%0d] %s: refresh every %0d cycles for %0d", env.cycle(), name,
-             env.backend[0].refresh_period, env.backend[0].refresh_length);
+    $display("[%0d] %s: %s", env.cycle(), name, refresh_text(env));
     feeding = 1;
     fork
       feed_axi(env);

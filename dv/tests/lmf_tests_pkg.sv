@@ -88,6 +88,17 @@ package lmf_tests_pkg;
   `include "quiesce_wait_data.svh"
   `include "wr_admit_order.svh"
   `include "wr_decerr_mixed.svh"
+  `include "refresh_sb_base.svh"
+  `include "refresh_sb.svh"
+  `include "coh_latency_sb.svh"
+  `include "refresh_sb_lone.svh"
+  `include "refresh_sb_stream.svh"
+  `include "refresh_sb_pipeline.svh"
+  `include "refresh_sb_urgent.svh"
+  `include "refresh_sb_toggle.svh"
+  `include "refresh_sb_reset.svh"
+  `include "refresh_sb_stuck.svh"
+  `include "refresh_sb_order.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -425,6 +436,46 @@ package lmf_tests_pkg;
       end
       "coh_mark": begin
         coh_mark_test test = new();
+        return test;
+      end
+      "refresh_sb": begin
+        refresh_sb_test test = new();
+        return test;
+      end
+      "coh_latency_sb": begin
+        coh_latency_sb_test test = new();
+        return test;
+      end
+      "refresh_sb_lone": begin
+        refresh_sb_lone_test test = new();
+        return test;
+      end
+      "refresh_sb_stream": begin
+        refresh_sb_stream_test test = new();
+        return test;
+      end
+      "refresh_sb_pipeline": begin
+        refresh_sb_pipeline_test test = new();
+        return test;
+      end
+      "refresh_sb_urgent": begin
+        refresh_sb_urgent_test test = new();
+        return test;
+      end
+      "refresh_sb_toggle": begin
+        refresh_sb_toggle_test test = new();
+        return test;
+      end
+      "refresh_sb_reset": begin
+        refresh_sb_reset_test test = new();
+        return test;
+      end
+      "refresh_sb_stuck": begin
+        refresh_sb_stuck_test test = new();
+        return test;
+      end
+      "refresh_sb_order": begin
+        refresh_sb_order_test test = new();
         return test;
       end
       default: return null;

@@ -1,0 +1,137 @@
+// Held entries of a set whose due level never falls, against the current mode
+
+class refresh_sb_stuck_test extends refresh_sb_base;
+  localparam int StreamNone = 0;
+  localparam int StreamReads = 1;
+  localparam int StreamWrites = 2;
+  int rounds = 4;
+  int wait_limit = 64;
+  int slack = 16;
+  int stream_depth = 8;
+  int settle_cycles = 300;
+  int stream = StreamNone;
+  int set;
+  int held_picks;
+  bit feeding;
+
+  function new();
+    name = "refresh_sb_stuck";
+    periodic = 0;
+    budget = 40000;
+    reads_only = 0;
+  endfunction
+
+  // Ports 0 and 1 stream reads or full-line writes to the other sets of
+  // subchannel 0
+  task feed(lmf_env env);
+    while (feeding) begin
+      for (int port = 0; port < 2; port++) begin
+        int bank;
+        do bank = $urandom_range(NumBanks - 1); while (set_of_bank(bank) == set);
+        if (stream == StreamReads && env.master[port].ar_queued < stream_depth) begin
+          env.master[port].read(set_read(gen.line_in_bank(0, bank), $urandom_range(15)));
+        end
+        if (stream == StreamWrites && env.master[port].aw_queued < stream_depth) begin
+          axi_burst b = gen.line_write(gen.line_in_bank(0, bank), 1);
+          b.id = AxiIdWidth'($urandom_range(15));
+          b.delay = 0;
+          env.master[port].write(b);
+        end
+      end
+      @(posedge env.sys.clk);
+    end
+  endtask
+
+  // A line of the set on a row that is not open in its bank
+  function longint unsigned row_miss_line(lmf_env env);
+    be_model backend = env.backend[0];
+    int group = $urandom_range(NumBankGroups - 1);
+    int bank = bank_in_set(set, group);
+    int row;
+    do row = $urandom_range((1 << RowWidth) - 1);
+    while (backend.row_open[bank] && backend.open_row[bank] == row_t'(row));
+    return line_in_set(0, set, group, row);
+  endfunction
+
+  // One held request from port 2, picked from the urgent tier in the mode
+  // that the stream keeps
+  task held_request(lmf_env env, bit write, int index);
+    string what = $sformatf("%s %s round %0d", name, write ? "write" : "read", index);
+    longint unsigned line = row_miss_line(env);
+    int expected_mode = write ? ModeRead : ModeWrite;
+    int from = monitor.admits.size();
+    int held;
+    wr_admit_t entry;
+    longint unsigned waited;
+    if (write) begin
+      axi_burst b = gen.line_write(line, 1);
+      b.id = AxiIdWidth'(8'h70 + index);
+      b.delay = 0;
+      env.master[2].write(b);
+    end else begin
+      env.master[2].read(set_read(line, 8'h70 + index));
+    end
+    wait_admission(env, from, 2, line, write, 2000, what, held);
+    if (held < 0) return;
+    wait_pick(env, held, 2000, what);
+    entry = monitor.admits[held];
+    if (entry.pick_cycle == 0) return;
+    waited = entry.pick_cycle - entry.cycle;
+    $display("[%0d] %s: line %0h admitted at %0d, picked at %0d from tier %0d in %s mode, waited %0d cycles",
+             env.cycle(), what, line, entry.cycle, entry.pick_cycle, entry.tier,
+             entry.mode == ModeWrite ? "write" : "read", waited);
+    if (!env.backend[0].set_due(set)) error($sformatf("%s: set %0d no longer due", what, set));
+    if (entry.tier != TierUrgent || entry.mode != expected_mode || waited < wait_limit ||
+        waited > wait_limit + slack) begin
+      error($sformatf(
+            "%s: picked from tier %0d in mode %0d after %0d cycles, expected the urgent tier in mode %0d after %0d to %0d",
+            what,
+            entry.tier,
+            entry.mode,
+            waited,
+            expected_mode,
+            wait_limit,
+            wait_limit + slack
+            ));
+    end else begin
+      held_picks++;
+    end
+  endtask
+
+  virtual task sb_body(lmf_env env);
+    be_model backend = env.backend[0];
+    set = $urandom_range(NumBankSets - 1);
+    place_only(env);
+    write_wait_limit(env, wait_limit);
+
+    // The set stays due and is refreshed only at its deadline
+    backend.early_off[set] = 1;
+    backend.place_due(set, env.cycle() + 2);
+    $display("[%0d] %s: set %0d of subch 0 due from cycle %0d, no early refresh", env.cycle(), name,
+             set, env.cycle() + 2);
+    feeding = 1;
+    fork
+      feed(env);
+    join_none
+
+    stream = StreamReads;
+    env.wait_cycles(settle_cycles);
+    for (int index = 0; index < rounds; index++) held_request(env, 1, index);
+    stream = StreamWrites;
+    env.wait_cycles(settle_cycles);
+    for (int index = 0; index < rounds; index++) held_request(env, 0, index);
+    stream = StreamNone;
+    feeding = 0;
+    drain(env, 20000, name);
+
+    $display("%s: %0d of %0d held requests picked from the urgent tier against the mode", name,
+             held_picks, 2 * rounds);
+    if (held_picks != 2 * rounds) begin
+      error($sformatf("%s: %0d of %0d held requests went as expected", name, held_picks,
+                      2 * rounds));
+    end
+    if (tally.early(env, 0) != 0) begin
+      error($sformatf("%s: %0d early refreshes with early refresh off", name, tally.early(env, 0)));
+    end
+  endtask
+endclass
