@@ -46,7 +46,7 @@ class refresh_sb_pipeline_test extends refresh_sb_base;
     string what = $sformatf("%s %s round %0d", name, label, index);
     be_model backend = env.backend[0];
     int delay = $urandom_range(max_delay);
-    int from = monitor.admits.size();
+    int from;
     int first = -1;
     int in_level = 0;
     int fourth = 0;
@@ -66,6 +66,7 @@ class refresh_sb_pipeline_test extends refresh_sb_base;
       @(posedge env.sys.clk);
     end
     armed = env.cycle();
+    from = monitor.admits.size();
     if (backend.set_idle_seen[0][set]) begin
       backend.refresh_after_lookup(set, delay);
     end else begin
