@@ -120,6 +120,9 @@ class refresh_sb_test extends refresh_sb_base;
                    $sformatf("%0d all-bank refreshes", rank_refreshes[phase][subch]) :
                    $sformatf("%0d early and %0d forced refreshes", early[phase][subch],
                              forced[phase][subch]));
+      $display("%s: subch %0d without a pick: %0d cycles short of credit, %0d with an empty pool, %0d with entries waiting, %0d of them with an entry on a free bank",
+               label, subch, env.no_pick_no_credit[subch], env.no_pick_pool_empty[subch],
+               env.no_pick_waiting[subch], env.no_pick_bank_ready[subch]);
     end
     $display("%s: worst read latency %0d cycles from AR to R", label, worst_read[phase]);
 
