@@ -286,6 +286,11 @@ class be_model;
     next_due[set] = cycle;
   endfunction
 
+  // The set owes a chosen number of refreshes from now on
+  function void owe(int set, int count);
+    owed[set] = count;
+  endfunction
+
   // Keep the next command to the bank busy for a chosen time
   function void busy_next_command(int bank, int cycles);
     busy_once[bank] = cycles;

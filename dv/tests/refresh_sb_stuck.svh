@@ -98,6 +98,26 @@ class refresh_sb_stuck_test extends refresh_sb_base;
     end
   endtask
 
+  // Bring the set to its deadline between the two halves: it owes the limit,
+  // so its next due time forces a refresh and leaves it due
+  task reach_deadline(lmf_env env);
+    be_model backend = env.backend[0];
+    longint unsigned deadline = env.cycle() + 2;
+    longint unsigned start;
+    backend.owe(set, backend.postpone_limit);
+    backend.place_due(set, deadline);
+    wait_set_refresh(env, 0, set, deadline - 1, 100, name, start);
+    if (start == 0) return;
+    $display("[%0d] %s: %s refresh of set %0d at its deadline %0d, %0d still owed", env.cycle(),
+             name, backend.set_refresh_kind[set] == SetRefreshForced ? "forced" : "unforced", set,
+             start, backend.owed[set]);
+    if (backend.set_refresh_kind[set] != SetRefreshForced || !backend.set_due(set)) begin
+      error($sformatf("%s: the refresh at the deadline of set %0d was not forced, or left it not due",
+                      name, set));
+    end
+    while (env.cycle() < start + longint'(backend.set_refresh_length)) @(posedge env.sys.clk);
+  endtask
+
   virtual task sb_body(lmf_env env);
     be_model backend = env.backend[0];
     set = $urandom_range(NumBankSets - 1);
@@ -118,6 +138,7 @@ class refresh_sb_stuck_test extends refresh_sb_base;
     env.wait_cycles(settle_cycles);
     for (int index = 0; index < rounds; index++) held_request(env, 1, index);
     stream = StreamWrites;
+    reach_deadline(env);
     env.wait_cycles(settle_cycles);
     for (int index = 0; index < rounds; index++) held_request(env, 0, index);
     stream = StreamNone;
@@ -130,8 +151,9 @@ class refresh_sb_stuck_test extends refresh_sb_base;
       error($sformatf("%s: %0d of %0d held requests went as expected", name, held_picks,
                       2 * rounds));
     end
-    if (tally.early(env, 0) != 0) begin
-      error($sformatf("%s: %0d early refreshes with early refresh off", name, tally.early(env, 0)));
+    if (tally.early(env, 0) != 0 || tally.forced(env, 0) != 1) begin
+      error($sformatf("%s: %0d early and %0d forced refreshes, expected only the one at the deadline",
+                      name, tally.early(env, 0), tally.forced(env, 0)));
     end
   endtask
 endclass
