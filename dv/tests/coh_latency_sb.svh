@@ -78,7 +78,7 @@ class coh_latency_sb_test extends coh_latency_test;
 
     worst = home.worst_wait[0] > home.worst_wait[1] ? home.worst_wait[0] : home.worst_wait[1];
     tally.print(env, name);
-    $display("%s: at most %0d refreshes of its set overlapped one coherent wait (%0d waits overlapped one or more, the worst of them %0d cycles)",
+    $display("%s: most refreshes of its set that overlapped one coherent wait %0d, %0d waits overlapped a refresh, the worst of them %0d cycles",
              name, most_overlapped, overlapped_waits, worst_overlapped_wait);
     $display("%s: worst coherent wait %0d cycles, bound with two same-bank refreshes %0d cycles",
              name, worst, SameBankBound);
