@@ -739,6 +739,7 @@ class csr_map;
     lmf_model_set_sched(field(watermark, 0, 7), field(watermark, 8, 7), field(watermark, 16, 7),
                         int'(timeout & 32'h3ff), field(bank, 0, 4), field(bank, 8, 8),
                         int'((timeout >> 16) & 32'hfff), field(value[12'h14C], 0, 6));
+    lmf_model_set_refresh_aware(int'(bank[16]));
     for (int port = 0; port < NumAxiPorts; port++) begin
       lmf_model_set_rob_lines(port, field(value[12'h148], 8 * port, 7),
                               field(value[12'h154], 8 * port, 7));
