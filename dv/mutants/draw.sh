@@ -7,9 +7,10 @@ root=$(cd "$here/../.." && pwd)
 operators=$here/operators.txt
 table=$here/table.tsv
 per_class=15
+per_change=2
 
 usage() {
-  echo "usage: draw.sh new SEED | add SEED | prune | list" >&2
+  echo "usage: draw.sh new SEED | add SEED | since REV SEED | prune | list" >&2
   exit 2
 }
 
@@ -96,6 +97,31 @@ list_candidates() {
   done
 }
 
+# List the lines of rtl/ added or changed since a revision as file and line
+changed_lines() {
+  git -C "$root" diff --no-color --no-ext-diff --src-prefix=a/ --dst-prefix=b/ -U0 "$1" -- rtl | awk '
+    /^\+\+\+ / { file = substr($2, 3); next }
+    /^@@ / {
+      count = split($3, range, ",")
+      start = substr(range[1], 2) + 0
+      length_new = count > 1 ? range[2] + 0 : 1
+      for (i = 0; i < length_new; i++) printf "%s\t%d\n", file, start + i
+    }'
+}
+
+# Leave out candidate lines already in the table
+untaken() {
+  awk -F'\t' -v table="$table" '
+    BEGIN { while ((getline row < table) > 0) { split(row, f, "\t"); taken[f[3] "\t" f[7]] = 1 } }
+    !(($1 "\t" $4) in taken)'
+}
+
+# Report the candidate lines of each class
+count_candidates() {
+  echo "draw: $(awk -F'\t' '$3 == "control"' "$1" | wc -l) control and" \
+    "$(awk -F'\t' '$3 == "data"' "$1" | wc -l) data candidate lines, seed $2"
+}
+
 # Pick a test by unit
 unit_test() {
   case "$(basename "$1" .sv)" in
@@ -174,15 +200,35 @@ case "$mode" in
     candidates=$(mktemp)
     trap 'rm -f "$candidates"' EXIT
 
-    # Leave out lines already in the table
-    list_candidates | awk -F'\t' -v table="$table" '
-      BEGIN { while ((getline row < table) > 0) { split(row, f, "\t"); taken[f[3] "\t" f[7]] = 1 } }
-      !(($1 "\t" $4) in taken)' >"$candidates"
-    echo "draw: $(awk -F'\t' '$3 == "control"' "$candidates" | wc -l) control and" \
-      "$(awk -F'\t' '$3 == "data"' "$candidates" | wc -l) data candidate lines, seed $seed"
+    list_candidates | untaken >"$candidates"
+    count_candidates "$candidates" "$seed"
 
     for class in control data; do
       draw_class "$seed" "$class" $((per_class - $(live_rows "$class"))) "$candidates"
+    done
+    ;;
+
+  since)
+    revision=${2:-}
+    seed=${3:-}
+    [ -n "$revision" ] && [ -n "$seed" ] || usage
+    git -C "$root" rev-parse --verify --quiet "$revision^{commit}" >/dev/null ||
+      { echo "draw: unknown revision $revision" >&2; exit 1; }
+    [ -e "$table" ] || { echo "draw: $table does not exist, use new" >&2; exit 1; }
+    candidates=$(mktemp)
+    changed=$(mktemp)
+    trap 'rm -f "$candidates" "$changed"' EXIT
+
+    # Keep the candidates on lines the change added
+    changed_lines "$revision" >"$changed"
+    list_candidates |
+      awk -F'\t' 'NR == FNR { changed[$1 "\t" $2] = 1; next } ($1 "\t" $2) in changed' "$changed" - |
+      untaken >"$candidates"
+    echo "draw: $(wc -l <"$changed") lines added or changed in rtl/ since $revision"
+    count_candidates "$candidates" "$seed"
+
+    for class in control data; do
+      draw_class "$seed" "$class" "$per_change" "$candidates"
     done
     ;;
 
