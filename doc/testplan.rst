@@ -1441,7 +1441,7 @@ Mutants
 -------
 
 The mutation run measures how well the suite catches faults in the RTL. Each
-of its 30 mutants is a deliberate one-line fault, planted in a scratch copy of
+of its 34 mutants is a deliberate one-line fault, planted in a scratch copy of
 the repository and never in the product, and each is run against one suite
 test. A mutant is killed when that test fails. ``dv/mutants/README.rst``
 describes the draw, the operators and the rules of the table
@@ -1453,7 +1453,10 @@ then those of M02 and M04, and then that of M03 were gone. Their rows were
 dropped with ``draw.sh prune``, and the table was topped up with
 ``draw.sh add 2`` (M31 to M33), ``draw.sh add 3`` (M34 and M35) and
 ``draw.sh add 4`` (M36). The lines of M05 and M22 went later, and
-``draw.sh add 5`` drew M37 and M38.
+``draw.sh add 5`` drew M37 and M38. The table was full when same-bank refresh
+awareness was added, so M39 to M42 were drawn from the lines of that change
+alone with ``draw.sh since 72495f9 6``, where 72495f9 is the last revision
+before it.
 
 Run it with ``make mutants OUT=build JOBS=2``. It first checks that every
 row's test passes unmutated, then prints one line per mutant and a summary,
@@ -1461,8 +1464,8 @@ and it fails when a mutant survives that is neither proved equivalent nor
 waived. A timeout or a build error is never a kill. A row whose reason in the
 table begins with "Equivalent" is proved equivalent on its unit with
 ``make equiv`` in every run, and counts only if the proof passes. At most two
-rows may be waived without a proof (reason "Waived"). In the CI run on an
-idle 8-core machine (8 jobs) the mutants took about 4 minutes.
+rows may be waived without a proof (reason "Waived"). With 30 rows, the CI run
+on an idle 8-core machine (8 jobs) took about 4 minutes.
 
 Five tests were added for mutants that the suite missed: ``dt_reach`` (the
 best-effort class must fill up to the bound of the class rule),
@@ -1506,9 +1509,13 @@ M35   lmf_csr             control  and_to_or         csr_regs 1 default         
 M36   lmf_csr_err         control  lt_to_le          csr_errors 1 default          equivalent
 M37   lmf_coh_credit      control  and_to_or         coh_credit_full 1 default     killed
 M38   lmf_admit           data     add_to_sub        wr_random 1 default           killed
+M39   lmf_sched           control  and_to_or         refresh_sb_lone 1 default     killed
+M40   lmf_admit           control  lt_to_le          refresh_sb_reset 1 default    equivalent
+M41   lmf_sched_qualify   data     drop_invert       refresh_sb_stream 1 default   killed
+M42   lmf_sched_qualify   data     drop_not          wr_watermark 1 default        killed
 ====  ==================  =======  ================  ============================  ========
 
-25 mutants are killed, three are proved equivalent and two are waived. The
+28 mutants are killed, four are proved equivalent and two are waived. The
 equivalent ones:
 
 - M19 changes the flop branch of ``lmf_ram_1r1w``, which is built only for a
@@ -1517,6 +1524,9 @@ equivalent ones:
   iteration reads or writes out of range and has no effect.
 - M32 resets the APB write-data register to ones. The register is loaded in
   the setup phase of every transfer before any use.
+- M40 runs the loop of ``lmf_admit`` that decodes the bank set of each port's
+  head one port past the end. The extra pass writes outside the vectors and
+  has no effect.
 
 The two waived mutants could not be proved:
 

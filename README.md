@@ -110,7 +110,7 @@ unless stated.
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.990 lines per cycle | `make unit` |
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 61 of 61 cover points; min: 99.9%, 96.4%, 55 of 61 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
-| Mutants | every one killed or proved equivalent, at most two waived | 30 mutants: 25 killed, 3 proved equivalent, 2 waived (see Known issues) | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 34 mutants: 28 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+91 ps default, +108 ps min); the netlist before repair misses by 163.6 ps (default) and 295.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
 | Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC +61.6 ps (subchannel) and +121.2 ps (min subchannel), worst hold slack at BC +25.7 ps; the port and the subchannel of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port and the subchannel of both builds again on their new layouts | `make pnr-equiv` |
