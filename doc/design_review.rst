@@ -524,8 +524,8 @@ Review of same-bank refresh awareness
 -------------------------------------
 
 The plan of same-bank refresh awareness was reviewed before its
-specification. The tests named below are specified in the test plan and are
-not yet in the suite.
+specification. The tests named below are specified in the test plan and run
+in the suite.
 
 .. list-table::
    :header-rows: 1

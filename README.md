@@ -33,8 +33,9 @@ Release 1.0 of the block has every feature of the table below, in the builds
 (`lmf_top` and `lmf_top_min`) that the table names, and no known data
 corruption or hang. Since the release, each port's read queues are 32 lines
 deep, AXI writes are admitted only with their line's data, AXI reads and
-writes share one cap per bank, and the entries a coherent request waits for
-are scheduled with it. Every change was checked with lint, the suite and the
+writes share one cap per bank, the entries a coherent request waits for
+are scheduled with it, and the block is aware of same-bank refresh, the first
+of the requirements' later features. Every change was checked with lint, the suite and the
 unit benches, elaboration, coverage, formal proofs and mutants in CI, and
 with the layout of the units it changed outside CI. The targets that the
 block misses, and the limits of its checks, are in Known issues.
@@ -54,6 +55,7 @@ block misses, and the limits of its checks, are in Known issues.
 | 128-line ROB with two-copy banks, per-port order rings freed out of order, and forward buffers | both |
 | Coherent port: credits returned per request, quiesce handshake, ReadLine, WriteFull, WritePartial, a bounded WriteAck wait | default |
 | QoS: token buckets, weighted shares across both subchannels, latency timers | default |
+| Same-bank refresh awareness: per-set refresh levels from the back end, the work of a due set held back (SCH_BANK.REFRESH_AWARE) so that the set runs empty, and a per-set idle output to the back end | both |
 | APB4 registers, quiesce and IDLE (AR still taken while an accepted write owes W data), refusal of illegal settings, error status with the address of every error kind and an overflow flag, interrupt | both |
 
 The C register header is `include/lmf_regs.h`.
@@ -112,8 +114,8 @@ unless stated.
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 34 mutants: 28 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+91 ps default, +108 ps min); the netlist before repair misses by 163.6 ps (default) and 295.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
-| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC +61.6 ps (subchannel) and +121.2 ps (min subchannel), worst hold slack at BC +25.7 ps; the port and the subchannel of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
-| Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port and the subchannel of both builds again on their new layouts | `make pnr-equiv` |
+| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC +29.1 ps (subchannel) and +44.8 ps (min subchannel), worst hold slack at BC +25.7 ps; the port, the subchannel and the CSR of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
+| Equivalence of each routed unit netlist with its RTL | proved | the 10 routed unit netlists of the layouts before same-bank refresh awareness proved equal to their RTL, the port and the subchannel of both builds again after the write admission rework; the subchannel and the CSR as laid out with the awareness were not proved again | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed | `make gate` |
 
 Not run: simulation of a routed netlist, a layout of the whole block in one
