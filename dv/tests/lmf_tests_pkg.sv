@@ -91,6 +91,7 @@ package lmf_tests_pkg;
   `include "wr_decerr_mixed.svh"
   `include "refresh_sb_base.svh"
   `include "refresh_sb.svh"
+  `include "refresh_sb_busy.svh"
   `include "coh_latency_sb.svh"
   `include "refresh_sb_lone.svh"
   `include "refresh_sb_stream.svh"
@@ -445,6 +446,10 @@ package lmf_tests_pkg;
       end
       "refresh_sb": begin
         refresh_sb_test test = new();
+        return test;
+      end
+      "refresh_sb_busy": begin
+        refresh_sb_busy_test test = new();
         return test;
       end
       "coh_latency_sb": begin
