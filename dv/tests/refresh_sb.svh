@@ -162,9 +162,11 @@ class refresh_sb_test extends refresh_sb_base;
                         env.backend[subch].missed_deadlines));
       end
     end
-    if (forced_total[PhaseAware] >= forced_total[PhaseUnaware]) begin
+    // Random reads leave every set idle often, so neither setting need force a
+    // refresh here. The strict comparison is made by refresh_sb_busy.
+    if (forced_total[PhaseAware] > forced_total[PhaseUnaware]) begin
       error($sformatf(
-            "%s: %0d refreshes forced with REFRESH_AWARE set, not fewer than the %0d with it clear",
+            "%s: %0d refreshes forced with REFRESH_AWARE set, more than the %0d with it clear",
             name,
             forced_total[PhaseAware],
             forced_total[PhaseUnaware]

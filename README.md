@@ -143,6 +143,12 @@ completes.
   cycles of the window (none in the min build). Release 1.0 made three
   attempts at the figure (QoS holds, admission at a ROB line's free, per-port
   ROB reserves); the deeper read queues are the fourth.
+- Sustained dispatch with same-bank refresh misses 0.97 on one seed.
+  `refresh_sb` seed 1 of the default build gives 0.966 on subchannel 0 with
+  REFRESH_AWARE set and 0.968 with it clear, so awareness is not the cause.
+  In the aware phase subchannel 0 goes without a pick in 338 of the 10,000
+  cycles, 335 of them while every pending entry waits for its bank. The other
+  19 runs of the two builds pass, the lowest at 0.971 (seed 10, subchannel 1).
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
