@@ -932,8 +932,11 @@ Performance targets
 -------------------
 
 The targets are the requirements' figures, measured against a back end that
-accepts one line per cycle. The README gives the measured figures and the make
-target of each.
+accepts one line per cycle. The forced refreshes are the exception. They are
+compared while the back end takes fewer lines than the ports offer, so that
+every set keeps work queued until its deadline, which a back end that keeps
+pace with the ports does not ensure. The README gives the measured figures and
+the make target of each.
 
 ===============================================  ===============================
 Target                                           Figure
@@ -943,9 +946,9 @@ Sustained dispatch, random reads, three ports    at least 0.97 picks per
                                                  subchannel per cycle
 Sustained dispatch as above, same-bank refresh   at least 0.97 picks per
                                                  subchannel per cycle with
-                                                 REFRESH_AWARE set, and fewer
-                                                 refreshes forced at their
-                                                 deadline than with it clear
+                                                 REFRESH_AWARE set
+Same-bank refreshes forced at their deadline,    fewer with REFRESH_AWARE set
+row hits queued to every set                     than with it clear
 Coherent wait, admission to dispatch             at most 256 cycles
 Bandwidth shares, two ports weighted 3:1         75/25 within 3 points
 Row hits against greedy FR-FCFS                  at least 90%

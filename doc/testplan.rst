@@ -55,6 +55,8 @@ Running a test
 Run one test with ``make test TEST=rd_random SEED=3``, and the min build with
 ``BUILD=min``. Without ``TEST`` the make target runs every line of
 ``dv/tests/suite.txt``, which holds one run per line as ``TEST SEED BUILD``.
+A fourth word ``known`` marks a run that is expected to fail, with the reason
+in a comment line (``#``) above it, and its failure does not fail the target.
 The random seed is the simulator's seed, and the bench prints it at the start.
 Every test prints a progress line at least every 2000 cycles.
 
@@ -128,13 +130,15 @@ the test table.
 =================================  ==========  ==========================================
 Value                              Default     Swept by
 =================================  ==========  ==========================================
-Credit delay                       1 to 3      be_credit_starve (40 to 200)
+Credit delay                       1 to 3      be_credit_starve (40 to 200),
+                                               refresh_sb_busy (16 to 18)
 Bank busy per command              4           dispatch_rate (4), refresh_sb_lone (200),
                                                refresh_sb_urgent (150)
-Row-miss extra                     8           dispatch_rate (4)
+Row-miss extra                     8           dispatch_rate (4), refresh_sb_busy (4)
 Read latency                       8 to 40     reset_mid_traffic (20 to 150),
                                                rob_limits (5 to 300),
                                                dispatch_rate (10 to 40),
+                                               refresh_sb_busy (4 to 8),
                                                rob_slow_line (5,000 for one line)
 Event delay                        2
 All-bank refresh period, length    off         refresh (400, 700 or 1400; 60 or 120),
@@ -860,11 +864,35 @@ itself says so. In the min build the coherent parts are left out.
        model's refresh times, and a quiesce that drains the block separates
        the phases. Seeds 1 to 10 per build
      - Fails when either subchannel makes fewer than 0.97 picks per cycle in
-       the first phase, when the first phase forces as many refreshes as the
-       second or more (both subchannels together), or on a missed deadline.
-       For each phase it prints the picks per cycle of each subchannel, the
-       early and forced refreshes (the refreshes in the all-bank phase) and
-       the worst read latency, from the AR handshake to the R beat
+       the first phase, when the first phase forces more refreshes than the
+       second (both subchannels together), or on a missed deadline. For each
+       phase it prints the picks per cycle of each subchannel, the early and
+       forced refreshes (the refreshes in the all-bank phase) and the worst
+       read latency, from the AR handshake to the R beat
+   * - refresh_sb_busy
+     - Every bank keeps one open row, which a read of each bank opens before
+       the first phase, and every request is a single-line row hit to it. Each
+       port keeps 16 reads queued, and 16 writes of whole or partial lines in
+       the second variant. Each stream walks the sets in turn, so that every
+       set is looked up about once in eight admissions of its subchannel.
+       ADM_ALPHA is 0x03030100 (exponent 3 for BE and W), the back end returns
+       a credit 16 to 18 cycles after its command and reads take 4 to 8 cycles,
+       which keeps the pool full. Two variants, reads and then reads and
+       writes, each run in two phases with the same streams, REFRESH_AWARE set
+       and then clear. Before each phase the idle block catches up on every
+       owed refresh. After 500 cycles of warm-up the model's refresh times
+       restart and 8,400 cycles are measured. That holds exactly two deadlines
+       of every set when no refresh is early, because the last set first falls
+       due 1,316 cycles after the restart and its second deadline comes 5 x
+       1,404 cycles later, at 8,336. Seeds 1 to 3 of the default build and seed
+       1 of the min build
+     - Fails unless, in each variant, the phase with REFRESH_AWARE set forces
+       fewer refreshes than the phase with it clear (both subchannels
+       together). Also fails on a missed deadline, or when a set still owes a
+       refresh 5,000 cycles after the block has gone idle. For each phase it
+       prints the picks per cycle, early and forced refreshes, mean pool
+       occupancy and set-cycles with ``be_set_idle`` high of each subchannel,
+       and the worst read latency
    * - coh_latency_sb
      - The load of ``coh_latency`` for 20,000 cycles, with same-bank refresh
        in place of all-bank refresh. Seeds 1 to 5, default build
@@ -961,14 +989,24 @@ itself says so. In the min build the coherent parts are left out.
        P, and every read is answered. Fails unless E was held in some round
        while it was a row hit admitted before the due level rose
 
-``refresh_sb`` measures the targets of the interface specification
-(Performance targets) for same-bank refresh, ``coh_latency_sb`` the coherent
-wait with same-bank refresh. The 95 cycles of ``refresh_sb_lone`` are one
-same-bank refresh and three row misses of the coherent bound's t_miss, which
-leaves room for the pipeline and the event delay after the refresh. The
-suite runs ``refresh_sb`` on seeds 1 to 10 of each build,
-``coh_latency_sb`` on seeds 1 to 5 of the default build, and each directed
-test on seed 1 of the default build and seed 2 of the min build.
+``refresh_sb`` measures the dispatch rate of the same-bank target of the
+interface specification (Performance targets). On random reads neither setting
+forces a refresh, because the pool holds about 9 entries per subchannel and
+every set goes idle often, so the forced refreshes of the target are measured
+by ``refresh_sb_busy``. In ``refresh_sb`` each due refresh is issued early in
+both phases (about 68 early and none forced per subchannel and phase), and the
+test only checks that awareness forces no more refreshes than its absence. In
+``refresh_sb_busy`` every set holds entries throughout. With REFRESH_AWARE
+clear each set then reaches its deadlines, and with it set the block holds the
+row hits that arrive while a set is due until the set has run empty and been
+refreshed early. ``coh_latency_sb`` measures the coherent wait with same-bank
+refresh. The 95 cycles of ``refresh_sb_lone`` are one same-bank refresh and
+three row misses of the coherent bound's t_miss, which leaves room for the
+pipeline and the event delay after the refresh. The suite runs ``refresh_sb``
+on seeds 1 to 10 of each build, ``refresh_sb_busy`` on seeds 1 to 3 of the
+default build and seed 1 of the min build, ``coh_latency_sb`` on seeds 1 to 5
+of the default build, and each directed test on seed 1 of the default build
+and seed 2 of the min build.
 ``refresh_sb_stuck`` and ``refresh_sb_order`` come from the review of the
 change (Design review).
 
