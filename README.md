@@ -106,6 +106,9 @@ unless stated.
 | Coherent wait, AXI ports saturating one bank with row-hit writes, or reads and writes | at most 256 cycles | 214 to 227 cycles (`coh_latency_writes`, seeds 1 to 10) and 217 to 227 cycles (`coh_latency_mixed`, seeds 1 to 10) | `make test TEST=coh_latency_mixed SEED=n` |
 | Coherent wait with AXI entries ahead on the coherent request's line, and beside a stream of AXI reads and partial writes to a coherent write's line | at most 256 cycles | 215 to 224 cycles (`coh_mark`, seeds 1 to 5) | `make test TEST=coh_mark SEED=n` |
 | Coherent wait while an AXI master holds back a write's W data for 5,000 cycles | at most 256 cycles | 225 to 249 cycles (`w_withhold`, seeds 1 to 3, where the home node also reads and writes the held line) | `make test TEST=w_withhold SEED=n` |
+| Sustained dispatch, random reads, 3 ports, same-bank refresh with REFRESH_AWARE set | at least 0.97 per subchannel per cycle | 0.971 or more on 19 of the 20 runs (seeds 1 to 10 of each build); seed 1 of the default build gives 0.966, see Known issues | `make test TEST=refresh_sb SEED=n` |
+| Same-bank refreshes forced at their deadline, row hits queued to every set | fewer with REFRESH_AWARE set than with it clear, no missed deadline | 0 with it set against 16 per subchannel with it clear, in reads and in reads and writes (`refresh_sb_busy`, seeds 1 to 3 default, seed 1 min); on random reads neither setting forces one | `make test TEST=refresh_sb_busy SEED=n` |
+| Coherent wait with same-bank refresh, AXI ports saturating one bank | at most 256 cycles (the specification's bound is 218) | 141 to 149 cycles (`coh_latency_sb`, seeds 1 to 5) | `make test TEST=coh_latency_sb SEED=n` |
 | Write lines admitted, one port, full-width INCR bursts | one line per cycle | 0.998 (default), 1.000 (min) over 800 lines | `make test TEST=wr_line_rate` |
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
 | Row hits against greedy FR-FCFS | at least 90% | 92.5% (both builds) | `make test TEST=row_hits` |
@@ -176,6 +179,24 @@ completes.
   whole.
   The platform has one Liberty view of the register-file macro, which is used
   at both corners.
+- A set whose refresh stays due across several refreshes holds its new
+  entries until they turn urgent. An entry admitted while its set is due
+  stays held until the due level falls, and a back end that owes a set more
+  than one refresh keeps the level high between them, so the set is refreshed
+  early again and again while its entries wait for `wait_limit` (512
+  cycles at reset). A test that left every set owing 1 to 3 refreshes saw
+  subchannel 0 make no pick for over 400 cycles and reads wait up to 671
+  cycles; `refresh_sb_busy` pays the owed refreshes off before each phase.
+  Clearing the admitted-while-due state when a refresh of the set starts
+  would end it; that change needs the specification and its review first.
+- Admission does not share a full bank fairly between two ports. In
+  `refresh_sb_stream`, ports 0 and 1 both keep reads of one capped bank
+  queued, and port 1 completed 9 of them against port 0's 207, one read
+  waiting 2,407 cycles, while port 2 was admitted almost every cycle.
+  AXI reads have no latency bound in the specification (above).
+- The subchannel meets the clock in layout by +29.1 ps (default) and
+  +44.8 ps (min) at WC, under 2% of the period, on its path from the ROB's
+  freed lines through the ROB line rule into the hazard CAM.
 - The reference model does not flag a mode that should have changed but did
   not, counts wait-limit urgency for coherent reads only, judges AXI rivals in
   a settled mode only, never counts a coherent write's data as complete or a
