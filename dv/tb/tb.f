@@ -10,3 +10,4 @@ dv/tests/lmf_tests_pkg.sv
 dv/tb/lmf_tb.sv
 dv/formal/lmf_sched_qualify_check.sv
 dv/formal/lmf_hazard_tail_check.sv
+dv/formal/lmf_sched_wait_check.sv
