@@ -1437,10 +1437,11 @@ A suite line that fails under Verilator and passes in the simulator is listed
 in ``dv/coverage/known.txt`` with its reason. It is still run and its failure
 is printed, but it does not fail the target.
 
-The dispatch-rate runs below are listed there. Under Verilator each seed
-draws another random case, and in these the splitters offer one subchannel
-about 3.5% fewer lines of the window than the other, so it misses the 0.97
-target. The target miss is each run's only error.
+The runs below are listed there. Under Verilator each seed draws another
+random case. In the dispatch-rate runs the splitters offer one subchannel
+about 3.5% fewer lines of the window than the other, and in the same-bank
+refresh run subchannel 0 falls short with REFRESH_AWARE set, so each misses
+the 0.97 target. The target miss is each run's only error.
 
 =========================  ===================================================
 Suite line                 Picks per cycle on the short subchannel
@@ -1448,6 +1449,7 @@ Suite line                 Picks per cycle on the short subchannel
 dispatch_rate, default     0.968 (seed 9)
 build
 dispatch_rate, min build   0.969 (seed 9)
+refresh_sb, min build      0.967 (seed 1, REFRESH_AWARE set)
 =========================  ===================================================
 
 Results

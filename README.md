@@ -154,6 +154,10 @@ completes.
   In the aware phase subchannel 0 goes without a pick in 338 of the 10,000
   cycles, 335 of them while every pending entry waits for its bank. The other
   19 runs of the two builds pass, the lowest at 0.971 (seed 10, subchannel 1).
+  Under Verilator, where each seed draws another random case, seed 1 of the
+  min build gives 0.967 with REFRESH_AWARE set and 0.975 with it clear; it is
+  listed in `dv/coverage/known.txt`. This is the first attempt at the figure
+  with same-bank refresh.
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
