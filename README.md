@@ -152,12 +152,26 @@ completes.
   `refresh_sb` seed 1 of the default build gives 0.966 on subchannel 0 with
   REFRESH_AWARE set and 0.968 with it clear, so awareness is not the cause.
   In the aware phase subchannel 0 goes without a pick in 338 of the 10,000
-  cycles, 335 of them while every pending entry waits for its bank. The other
-  19 runs of the two builds pass, the lowest at 0.971 (seed 10, subchannel 1).
+  cycles, 335 of them while every pending entry waits for its bank. The
+  scheduler loses no pick there: subchannel 0 is short of requests. Its pool
+  holds 10.2 entries on average, and in 179 of those cycles no port has a
+  read queued for it at all. The seed offers subchannel 1 1.6% more lines
+  (9,860 against 9,706 in the window), and subchannel 1 is held by its ROB
+  lines. In its cycles without a pick the ports hold 46.8 of its 48 AXI
+  lines, and 7 of its 13.6 pending reads wait for a set in refresh. Its
+  read queues stay full, and each port's splitter stops on them for 424 to
+  712 cycles while the lines behind for subchannel 0 wait. The min build,
+  with 64 AXI lines per half, gives 0.975 and 0.999 on the same seed, and a
+  trial of the default build with 64 AXI lines gave 0.974 and 0.999. A trial that
+  arbitrated the heads to a set in refresh last gave 0.966 and was dropped.
+  More ROB lines for AXI reads in the default build, or a splitter that can
+  pass a blocked line, would change a reserve or an ordering rule, so
+  either needs the specification and its review first. The other 19 runs
+  of the two builds pass, the lowest at 0.971 (seed 10, subchannel 1).
   Under Verilator, where each seed draws another random case, seed 1 of the
   min build gives 0.967 with REFRESH_AWARE set and 0.975 with it clear; it is
-  listed in `dv/coverage/known.txt`. This is the first attempt at the figure
-  with same-bank refresh.
+  listed in `dv/coverage/known.txt`. This is the second attempt at the
+  figure with same-bank refresh.
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
