@@ -607,3 +607,79 @@ it, who found the faults below. Each is fixed in the specification.
      - The interface specification gives the cycle counted from ``rst_n``
        (r + 3), and the test checks it exactly.
      - ``refresh_sb_reset``
+
+Review of the due level and the hold limit
+------------------------------------------
+
+A test found that a back end owing a set two or more refreshes kept its due
+level high between them, while its own spacing kept it from refreshing, so the
+set's entries were held for hundreds of cycles. The specification was changed
+to give the back end rules for the due level, and that change was reviewed by
+one reviewer with no part in it. A second change, the hold limit in the block,
+came from the first review's major fault and was reviewed by another. Both had
+the requirements and the changed specification only. Each fault below is fixed
+in the specification, and the fixes are in the RTL and the bench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Coherent reads, which are never held, keep one bank of set S busy, so
+       S never reads idle. A back end that keeps the rules still holds the
+       level high until the forced refresh, over 5,000 cycles, and the held
+       AXI entries of S fill their bank caps and ROB lines. Both
+       subchannels fell to 0.25 to 0.32 picks per cycle, with reads of up to
+       1,953 cycles.
+     - major
+     - The block holds a set for at most HOLD_LIMIT cycles of a due level
+       (Interface specification, Scheduling, Due refreshes, Hold limit), and
+       the back end lowers the level at the limit.
+     - ``refresh_sb_owed`` (third and fourth phases)
+   * - The port table still called the due level "high while a refresh is
+       owed", which contradicts the new rules.
+     - minor
+     - The table row refers to the rules in the Back-end interface section.
+     - Not a test; text
+   * - The interface asked for a spacing it did not state, called the bench's
+       152 cycles the interface's own, and said the set's work runs between
+       two refreshes even when the spacing leaves no gap.
+     - minor
+     - The rules name the coherent bound's 303 cycles for three refreshes,
+       the test plan calls 152 the model's own choice, and the text allows a
+       level to stay high through gaps of a few cycles.
+     - ``refresh_sb_owed`` (first phase)
+   * - A hold limit of 64 cycles is shorter than the time a full pool of row
+       hits takes to send the row hits of a set admitted before the rise, so
+       under the load of ``refresh_sb_busy`` the set would never read idle
+       while held, and every refresh would be forced.
+     - major
+     - The limit is the protected field SCH_BANK.HOLD_LIMIT, 128 cycles at
+       reset, and the specification gives the drain it must cover.
+     - ``refresh_sb_busy``
+   * - The bench's back end gave up when the set had not read idle, the
+       block's limit counted from the rise whether or not the set read idle,
+       so a set that read idle while a bank still worked could keep a high
+       level that held nothing until the deadline.
+     - major
+     - The back end's rule is stated by cycle: with no refresh started by
+       cycle R + L - 1, the level falls in R + L. The model follows it, and
+       the bench fails a test when a level of a rule-keeping model outlasts
+       the limit.
+     - ``refresh_sb_owed``, every same-bank test
+   * - The count of the hold limit started with ``rst_n``, two cycles before
+       the block's logic leaves reset and registers the levels.
+     - minor
+     - n(c) is defined as 0 through cycle r + 1, and the bench counts it so.
+     - ``refresh_sb_reset`` keeps a set due across resets, but no test aims
+       at the cycle in which the limit ends a hold after a reset
+   * - The microarchitecture still said every refresh level went into its flop
+       with no logic in front, and its formula for the hold flop could be
+       read two ways.
+     - minor
+     - The text names the one AND and OR in front of the hold flop and writes
+       the formula with brackets.
+     - Not a test; the path is in the unit's synthesis timing

@@ -155,8 +155,8 @@ per subchannel.
    * - ``be_set_refresh_due``
      - in
      - 2 x 8 bits
-     - Per subchannel and bank set, high while a same-bank refresh of the set
-       is owed
+     - Per subchannel and bank set, asks the block to let the set run empty
+       for a same-bank refresh (see Back-end interface)
    * - ``be_set_refresh_busy``
      - in
      - 2 x 8 bits
@@ -589,8 +589,8 @@ before and the entries that must not wait, so that the set runs empty and the
 back end can refresh it early. An entry is held in cycle c when all of the
 following hold:
 
-- REFRESH_AWARE is set, and ``be_set_refresh_due`` of the entry's set was high
-  in cycle c - 1.
+- REFRESH_AWARE is set, and the hold level of the entry's set (below) was
+  high in cycle c - 1.
 - The entry is not urgent, not a coherent request, not marked and not a
   forwarded read.
 - The entry is not a row hit (its row is not the open row of its bank, as for
@@ -601,12 +601,30 @@ following hold:
 The last two terms keep a row hit that cannot go now from keeping its set
 busy. Such a row hit is held like a row miss until it could be picked.
 
-For the hold of cycle c, an entry was admitted while the set was due when
-``be_set_refresh_due`` of its set was high in every cycle from the cycle of
-its lookup (the cycle before its admit event) to cycle c - 1. When the level
-falls, no entry of the set counts as admitted while due any more. A stream of
-new row hits therefore cannot keep a due set open, while the row hits
-admitted before it turned due still go.
+Hold limit. The block holds a set for at most L = SCH_BANK.HOLD_LIMIT
+cycles at a time (128 at reset), so that a set that cannot run empty, or a
+back end that does not refresh it, costs the set's work at most L cycles per
+rise of the level. L should cover the time a full pool takes to send the row
+hits of a set admitted before its level rose, about 80 cycles when the back
+end returns credits 16 cycles after each command. For each set, n(c) counts
+the cycles of the due level: n(c) = n(c - 1) + 1 when
+``be_set_refresh_due`` is high in cycle c, and n(c) = 0 when it is low. It
+is also 0 from the first cycle of a reset through cycle r + 1, where
+``rst_n`` rises in cycle r, because the block's logic leaves reset two cycles
+after ``rst_n`` rises. The hold level of the set in cycle c is high when
+``be_set_refresh_due`` is high in cycle c and n(c) is at most L. The hold
+level therefore follows the due level, except that it falls in cycle L + 1
+of the level and stays low until the due level falls, whatever refreshes of
+the set come in between. A back end that keeps to the rules for the due level
+(Back-end interface, Refresh) never reaches the limit, and with L = 0 no set
+is held.
+
+For the hold of cycle c, an entry was admitted while the set was due when the
+hold level of its set was high in every cycle from the cycle of its lookup
+(the cycle before its admit event) to cycle c - 1. When the hold level falls,
+no entry of the set counts as admitted while due any more. A stream of new
+row hits therefore cannot keep a due set open, while the row hits admitted
+before it turned due still go.
 
 A held entry is not eligible, and the tiers are otherwise unchanged. The hold
 acts at qualify, so an entry held in cycle c has no pick event in cycle c + 3,
@@ -616,7 +634,9 @@ its wait (Urgency), so it turns urgent after at most ``wait_limit`` counted
 cycles and is then picked like any urgent entry. Urgent entries, coherent
 requests and marked entries are never held, so the starvation bound and the
 coherent wait bound below still hold. With REFRESH_AWARE clear no entry is
-held, and ``be_set_refresh_due`` changes nothing in the pick.
+held, and ``be_set_refresh_due`` changes nothing in the pick. The hold level
+is counted whatever REFRESH_AWARE holds, and HOLD_LIMIT is protected like
+REFRESH_AWARE.
 
 Coherent wait
 ~~~~~~~~~~~~~
@@ -785,10 +805,36 @@ R + 4 to F + 3, and commands can follow again from cycle F + 4. The back end
 must therefore accept a command to a rank or set in the first four cycles of
 its refresh level, and perform it after the refresh.
 
-``be_set_refresh_due`` is high for a set while the back end owes it a
-same-bank refresh. It does not forbid commands to the set. With
-REFRESH_AWARE set, the block holds the entries of a due set that it need not
-send now (Scheduling, Due refreshes), so that the set runs empty.
+``be_set_refresh_due`` asks the block to let a set run empty. It does not
+forbid commands to the set. With REFRESH_AWARE set, the block holds the
+entries of a due set that it need not send now (Scheduling, Due refreshes), so
+that the set runs empty. The block cannot tell why a level is high, so a level
+kept high while no refresh of the set can start holds the set's work for
+nothing, for up to HOLD_LIMIT cycles after each rise of the level
+(Scheduling, Due refreshes, Hold limit). Drive the
+level by these rules:
+
+- Raise it for a set only while you owe the set a same-bank refresh and would
+  start one as soon as the set reads idle on ``be_set_idle`` and its banks have
+  finished their commands.
+- Keep it low while the set is in refresh, and while a refresh of the set would
+  break the spacing that the coherent wait bound asks for: the first and third
+  of any three consecutive refreshes of a set start at least 303 cycles apart
+  (Scheduling, Coherent wait). A set that has not been refreshed meets the
+  spacing. A back end that owes a set several refreshes therefore lowers the
+  level as a refresh starts and raises it again when it could start the next,
+  and where that leaves a gap the set's work runs in it.
+- If no refresh of the set has started by cycle R + L - 1, where the level
+  rose in cycle R and L is HOLD_LIMIT, lower the level in cycle R + L and keep
+  it low for a back-off of your choice before raising it again. The block
+  holds the set in no cycle after R + L - 1 of the level anyway. The set may
+  never run empty: coherent requests and urgent entries are not held, and a
+  stream of coherent reads to one bank of the set keeps it busy, so only a
+  refresh at the deadline will come.
+- You may keep the level high through a gap shorter than about 5 cycles, such
+  as the spacing between refreshes of different sets of one rank. Each fall of
+  the level ends the state of admitted while due (Scheduling, Due refreshes)
+  and restarts the set's drain.
 
 ``be_set_idle`` tells the back end which sets it can refresh without delaying
 the block. It is high for a set while no request to the set is being looked up
@@ -832,10 +878,11 @@ commands already in the pick pipeline within the allowance above and then
 nothing to the set until the refresh is over. Held entries stay in the pool,
 with their data and their order, and every other entry of the set waits for
 its bank as it would for a long bank event. No request is lost or reordered.
-While a set stays due, for as long as the back end likes, its held entries
+While a set stays due, for as long as the back end keeps the level high,
+the block holds the set's work for the first HOLD_LIMIT cycles of the level
+and not after them (Scheduling, Due refreshes, Hold limit). Held entries also
 keep counting toward ``wait_limit`` (Scheduling, Urgency), turn urgent and are
-picked in either mode, so a due level that never falls delays an entry by at
-most ``wait_limit`` counted cycles.
+picked in either mode.
 
 Coherent port
 -------------

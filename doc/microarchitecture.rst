@@ -243,14 +243,27 @@ Refresh levels
   and bank bits, so each bank's readiness gains one input, the registered
   level of its own set.
 
+  The due level is registered as the hold level of the interface
+  specification (Scheduling, Due refreshes, Hold limit), and it is the one
+  level with logic between its port and its flop. Per set, an 8-bit count
+  holds n of the last cycle, capped at HOLD_LIMIT: at each edge it is loaded
+  with zero where the set's due level is low, and otherwise counts up by one
+  while it is below HOLD_LIMIT. The flop of the hold level takes due AND
+  (count < HOLD_LIMIT), so the level falls at the edge that ends cycle
+  HOLD_LIMIT + 1 of the due level. The count and the hold level reset with the block's logic, two
+  cycles after ``rst_n`` rises. The compare is between flops of the count and
+  the register, so the path from the due port is one AND into the flop, and the increment and compare are flop to flop. Nothing that
+  reads the hold level gains logic.
+
 Due holds
   Bank tracking keeps one bit per entry, ``admitted_due``, set for an entry
   admitted while its set was due. At the edge that ends the cycle in which
-  ``alloc`` names a new entry, the bit is loaded with the registered due level
-  of the entry's set, which is the level of the lookup cycle. At every other
-  edge the bit is cleared where the registered due level of the entry's set
-  is low. Per entry, bank tracking gives the scheduler ``entry_due`` (the
-  registered due level of the entry's set) and ``entry_admitted_due``, both
+  ``alloc`` names a new entry, the bit is loaded with the registered hold
+  level of the entry's set, which is the level of the lookup cycle. At every
+  other edge the bit is cleared where the registered hold level of the
+  entry's set is low. Per entry, bank tracking gives the scheduler
+  ``entry_due`` (the registered hold level of the entry's set) and
+  ``entry_admitted_due``, both
   decoded with the registered ``alloc`` for the entry being allocated, like
   ``entry_row_hit``. Each is an 8-to-1 select of flops by the entry's
   registered set.

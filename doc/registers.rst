@@ -79,7 +79,7 @@ Offset       Name                Access  Reset                  Contents
                                          0x00404040
 0x160        SCH_WATERMARK       P       0x00080820             Write-mode watermarks and batch
 0x164        SCH_TIMEOUT         P       0x02000080             Mode timeout and wait limit
-0x168        SCH_BANK            P       0x00001004             Bank gap, starvation and
+0x168        SCH_BANK            P       0x80001004             Bank gap, starvation and
                                                                 refresh awareness
 0x180        QOS_RT_LEVEL        P       0x000C0C0C             Real-time AxQOS level per port
 0x184        QOS_RATE            P       0x0                    Token bucket rate per port
@@ -184,6 +184,10 @@ SCH_BANK          15:8   STARVE_THRESHOLD  Bypasses by younger picks to the same
 SCH_BANK          16     REFRESH_AWARE     Hold back the entries of a bank set whose
                                            same-bank refresh is due (interface
                                            specification, Scheduling)
+SCH_BANK          31:24  HOLD_LIMIT        Longest run of a due level for which
+                                           its set is held, in cycles (interface
+                                           specification, Scheduling, Due
+                                           refreshes)
 QOS_RT_LEVEL      3:0    PORT0, 1, 2       ARQOS at or above which a read of the port is
                                            real time (one per lane)
 ================  =====  ================  =================================================
@@ -303,8 +307,8 @@ SCH_BANK               BANK_GAP and STARVE_THRESHOLD are at least 1
 =====================  ==========================================================
 
 All other protected fields accept any value, including zero: the hash masks,
-the port weights, MIN_BATCH, REFRESH_AWARE, QOS_RT_LEVEL and the QoS regulator
-fields.
+the port weights, MIN_BATCH, REFRESH_AWARE, HOLD_LIMIT, QOS_RT_LEVEL and the
+QoS regulator fields. A HOLD_LIMIT of zero holds no set.
 
 The coherent reserve covers the 16 credits that the home node holds per
 subchannel, and the 48 AXI lines of a ROB half are what is left once 16 lines

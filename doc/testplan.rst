@@ -86,9 +86,21 @@ and ``be_set_refresh_busy`` low. Each set owes one refresh every t_REFI = 1,404
 cycles. Set s of subchannel n first falls due (2s + n) x t_REFI / 16 cycles
 (rounded down) after the model starts, so the due times of the 16 sets spread
 evenly. The model keeps an owed count per set, from 0 to the postponement
-limit of 4, and drives ``be_set_refresh_due`` high while the count is above
-zero. A refresh holds ``be_set_refresh_busy`` high for t_RFCsb = 47 cycles
-and lowers the count by one as it starts. A command that arrives in the first
+limit of 4. Following the rules of the interface specification for the due
+level (Back-end interface, Refresh), it drives ``be_set_refresh_due`` high
+while the count is above zero, no refresh of the set runs, at least 152 cycles
+have passed since the set's last refresh started (or the set has not been
+refreshed) and the set is not in a back-off. The 152 cycles are the model's
+own choice and meet the interface's spacing of 303 cycles for three
+refreshes. When the level has been high for HOLD_LIMIT cycles (the field as
+the bench last saw it written, 128 after reset) and no refresh of the set has
+started, the model lowers it and starts a back-off of 152 cycles. A test can
+turn the back-off off, or make the model break the rules and keep the level
+high whenever the count is above zero. The bench computes the hold level of
+each set from the pins as the interface specification defines it, reports it
+to the reference model in place of the due level, and fails a test when the
+model keeps the rules and a due level still outlasts HOLD_LIMIT. A refresh holds ``be_set_refresh_busy`` high for t_RFCsb = 47
+cycles and lowers the count by one as it starts. A command that arrives in the first
 four cycles of the level starts after the refresh, and the rows stay open as
 in all-bank mode. The model starts a refresh of a set in two cases, and never
 while a refresh of the set runs:
@@ -306,6 +318,7 @@ refresh level
 An early and a forced same-bank refresh        ``sb_refresh_early``, ``sb_refresh_forced``
 An entry held by a due refresh picked from     ``sb_held_urgent_pick``
 the urgent tier while its set is due
+A set's hold ending at the hold limit          ``sb_hold_limit``
 A read return overtaking an older read of the  ``r_return_overtakes_same_id``
 same port and ID
 A reset with reads in the back end, finishing  ``be_reset_with_reads_finish``,
@@ -969,15 +982,20 @@ itself says so. In the min build the coherent parts are left out.
        reset answered
    * - refresh_sb_stuck
      - The back end refreshes set S only at its deadline and holds its due
-       level high throughout (placed by the test, no early refresh).
-       ``wait_limit`` 64. Ports 0 and 1 stream reads to other sets while port
-       2 writes one line W, a row miss in set S; then ports 0 and 1 stream
-       writes to other sets while port 2 reads one line R, a row miss in S.
-       Four rounds of each
+       level high throughout (placed by the test, no early refresh), against
+       the interface's rules. ``wait_limit`` 16. Ports 0 and 1 stream reads to
+       other sets while port 2 writes one line W, a row miss in set S; then
+       ports 0 and 1 stream writes to other sets while port 2 reads one line
+       R, a row miss in S. The level falls for four cycles and rises again
+       just before each of W and R. Four rounds of each. Between the two
+       halves, four reads of S from port 2, each HOLD_LIMIT + 12 cycles
+       after a new rise
      - W is picked from the urgent tier in read mode, and R in write mode,
        each within ``wait_limit`` + 16 cycles of its admit event, and not
-       before ``wait_limit`` cycles. Every request answered, no watchdog.
-       Prints the wait of each held entry
+       before ``wait_limit`` cycles. Each late read, admitted after the hold
+       limit has ended the hold, is picked from another tier within
+       ``wait_limit`` cycles. Every request answered, no watchdog. Prints the
+       wait of each held entry
    * - refresh_sb_order
      - Port 0 sends two non-modifiable reads with one ID: P, a row miss in
        bank b1 of set S whose bank is busy for 100 cycles, then E, a row hit
@@ -988,6 +1006,23 @@ itself says so. In the min build the coherent parts are left out.
        refresh of S is early. P and E are picked after the refresh, E after
        P, and every read is answered. Fails unless E was held in some round
        while it was a row hit admitted before the due level rose
+   * - refresh_sb_owed
+     - The traffic and back-end timing of ``dispatch_rate`` in four phases of
+       300 cycles of warm-up and 3,000 of measuring. First, every set owes 1
+       to 3 refreshes at the start, with the model keeping the rules for the
+       due level. Second, the same with the level high whenever a refresh is
+       owed. Third, in the default build, only one set S of subchannel 0
+       owes a refresh while the home node keeps 6 coherent reads outstanding
+       to other rows of one bank of S, so that S never runs empty, and no AXI
+       read goes to that bank; the model backs off at the hold limit. Fourth,
+       the third without the back-off
+     - Fails when a read takes ``wait_limit`` cycles or more from AR to R in
+       any phase, when the first phase forces a refresh, refreshes fewer sets
+       early than it owed, or goes more than t_RFCsb + 32 cycles without a
+       pick while an entry is pending, when no hold reaches the hold limit in
+       the second or fourth phase, or when the third never backs off. Prints
+       the picks per cycle, the longest stretch without a pick, the worst
+       read and the holds ended at the limit of each phase
 
 ``refresh_sb`` measures the dispatch rate of the same-bank target of the
 interface specification (Performance targets). On random reads neither setting
@@ -1005,10 +1040,14 @@ three row misses of the coherent bound's t_miss, which leaves room for the
 pipeline and the event delay after the refresh. The suite runs ``refresh_sb``
 on seeds 1 to 10 of each build, ``refresh_sb_busy`` on seeds 1 to 3 of the
 default build and seed 1 of the min build, ``coh_latency_sb`` on seeds 1 to 5
-of the default build, and each directed test on seed 1 of the default build
-and seed 2 of the min build.
+of the default build, and each directed test, ``refresh_sb_owed`` among them, on seed 1 of the
+default build and seed 2 of the min build.
 ``refresh_sb_stuck`` and ``refresh_sb_order`` come from the review of the
-change (Design review).
+change, and ``refresh_sb_owed`` from the reviews of the due-level rules and
+the hold limit (Design review). Before the hold limit, the second phase of
+``refresh_sb_owed`` gave reads of up to 554 cycles, and the fourth brought both
+subchannels down to 0.25 to 0.32 picks per cycle with reads of up to 1,953
+cycles.
 
 Performance targets
 -------------------
