@@ -15,6 +15,7 @@ module lmf_bank_track
 
     input logic [5:0] bank_queue_max,
     input logic [3:0] bank_gap,
+    input logic [7:0] hold_limit,
 
     // Back-end status
     input logic                      be_evt_valid,
@@ -51,6 +52,8 @@ module lmf_bank_track
   logic      [   NumRanks-1:0]                 refresh_busy_q;
   logic      [NumBankSets-1:0]                 set_busy_q;
   logic      [NumBankSets-1:0]                 set_due_q;
+  logic      [NumBankSets-1:0][           7:0] hold_count;
+  logic      [NumBankSets-1:0]                 hold_open;
 
   // Entry state
   logic      [PoolEntries-1:0]                 entry_valid;
@@ -97,7 +100,15 @@ module lmf_bank_track
     end
   end
 
-  // Register the refresh levels
+  // Register the refresh levels. The due level is kept as the hold level,
+  // which falls once the level has been high for longer than the hold limit
+  // and stays low until the level falls.
+  always_comb begin
+    for (int set = 0; set < NumBankSets; set++) begin
+      hold_open[set] = hold_count[set] < hold_limit;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refresh_busy_q <= '0;
@@ -106,7 +117,22 @@ module lmf_bank_track
     end else begin
       refresh_busy_q <= be_refresh_busy;
       set_busy_q     <= be_set_refresh_busy;
-      set_due_q      <= be_set_refresh_due;
+      set_due_q      <= be_set_refresh_due & hold_open;
+    end
+  end
+
+  // Count the run of each due level
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_count <= '0;
+    end else begin
+      for (int set = 0; set < NumBankSets; set++) begin
+        if (!be_set_refresh_due[set]) begin
+          hold_count[set] <= '0;
+        end else if (hold_open[set]) begin
+          hold_count[set] <= hold_count[set] + 8'd1;
+        end
+      end
     end
   end
 
@@ -377,6 +403,33 @@ module lmf_bank_track
   a_busy_set_not_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (set_busy_q & set_bank_ready) == '0)
   else $error("banks of sets %b ready while in refresh", set_busy_q & set_bank_ready);
+
+  // Count the run of each due level apart from the design,
+  // and check the hold level against it
+  logic [NumBankSets-1:0][8:0] due_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_run <= '0;
+    end else begin
+      for (int set = 0; set < NumBankSets; set++) begin
+        if (!be_set_refresh_due[set]) due_run[set] <= '0;
+        else if (due_run[set] != '1) due_run[set] <= due_run[set] + 9'd1;
+      end
+    end
+  end
+
+  for (genvar set = 0; set < NumBankSets; set++) begin : g_hold_check
+    a_hold_level :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) |-> set_due_q[set] == ($past(
+        be_set_refresh_due[set]
+    ) && (due_run[set] <= {1'b0, $past(
+        hold_limit
+    )})))
+    else $error("set %0d hold level wrong after a due run of %0d cycles", set, due_run[set]);
+  end
 
   a_admitted_due_level :
   assert property (@(posedge clk) disable iff (!rst_n)

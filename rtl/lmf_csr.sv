@@ -260,9 +260,10 @@ module lmf_csr
         word[27:16] = regs.wait_limit;
       end
       RegSchedBank: begin
-        word[3:0]  = regs.bank_gap;
+        word[3:0] = regs.bank_gap;
         word[15:8] = regs.starve_threshold;
-        word[16]   = regs.refresh_aware;
+        word[16] = regs.refresh_aware;
+        word[31:24] = regs.hold_limit;
       end
       default: word = '0;
     endcase
@@ -390,6 +391,7 @@ module lmf_csr
         next.bank_gap = word[3:0];
         next.starve_threshold = word[15:8];
         next.refresh_aware = word[16];
+        next.hold_limit = word[31:24];
       end
       default: next = regs;
     endcase

@@ -378,6 +378,7 @@ package lmf_pkg;
     logic [7:0]  starve_threshold;
     logic [11:0] wait_limit;
     logic        refresh_aware;
+    logic [7:0]  hold_limit;
   } sched_regs_t;
 
   typedef struct packed {logic [NumAxiPorts-1:0][3:0] rt_qos_level;} port_regs_t;
@@ -432,6 +433,7 @@ package lmf_pkg;
     regs.starve_threshold = 8'd16;
     regs.wait_limit = 12'd512;
     regs.refresh_aware = 1'b0;
+    regs.hold_limit = 8'd128;
     return regs;
   endfunction
 

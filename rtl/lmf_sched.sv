@@ -15,7 +15,10 @@ module lmf_sched
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
+    // The hold limit is applied in bank tracking.
+    /* verilator lint_off UNUSEDSIGNAL */
     input sched_regs_t sched_regs,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // New entries
     input alloc_t alloc,

@@ -192,6 +192,7 @@ module lmf_subch
       .rst_n(rst_n),
       .bank_queue_max(admit_regs.bank_queue_max),
       .bank_gap(sched_regs.bank_gap),
+      .hold_limit(sched_regs.hold_limit),
       .be_evt_valid(be_evt_valid),
       .be_evt(be_evt),
       .be_refresh_busy(be_refresh_busy),
