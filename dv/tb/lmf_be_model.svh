@@ -110,6 +110,7 @@ class be_model;
   int set_refresh_length = 47;
   int postpone_limit = 4;
   int early_spacing = 152;
+  bit back_off = 1;
 
   // Reads of one line, by DRAM key, return this many cycles after they start
   longint unsigned slow_key = '1;
@@ -147,18 +148,38 @@ class be_model;
   set_refresh_kind_e set_refresh_kind[NumBankSets];
   longint unsigned set_refresh_starts[NumBankSets][$];
   bit early_off[NumBankSets];
+
+  // Rise of each set's due level, or Never while it is low, and the end of
+  // a back-off after the set was not refreshed within the hold limit
+  longint unsigned due_since[NumBankSets];
+  longint unsigned backoff_until[NumBankSets];
+  longint unsigned backoffs;
+
+  // A back end that breaks the interface's rules for the due level and keeps
+  // it high whenever a refresh is owed, also in a refresh and its spacing
+  bit due_while_owed;
   int lookup_refresh_delay[NumBankSets];
   int admit_refresh_delay[NumBankSets];
 
   // Busy time of the next command to a bank, where a test sets one
   int busy_once[NumBanks];
 
-  // Set levels as driven and reported, with the due level's last rise and fall
-  logic [NumBankSets-1:0] due_reported;
+  // Set levels as driven, and the hold level of each set as reported, with
+  // its last rise and fall. The hold level is the due level with the hold
+  // limit of the interface specification applied: it is low once a due level
+  // has run for more than SCH_BANK.HOLD_LIMIT cycles,
+  // counted from the second cycle after rst_n rises, when the block's logic
+  // leaves reset.
+  localparam int HoldLimitReset = 128;
+  int hold_limit = HoldLimitReset;
+  int reset_run;
+  int hold_run[NumBankSets];
+  longint unsigned hold_limits;
+  logic [NumBankSets-1:0] hold_reported;
   logic [NumBankSets-1:0] set_busy_reported;
   refresh_level set_level[NumBankSets];
-  longint unsigned due_rise[NumBankSets];
-  longint unsigned due_fall[NumBankSets];
+  longint unsigned hold_rise[NumBankSets];
+  longint unsigned hold_fall[NumBankSets];
 
   // be_set_idle of the last three cycles, newest first, and the cycle through
   // which an admission keeps each set's bit low
@@ -193,16 +214,19 @@ class be_model;
       rank_level[rank] = new();
     end
     refresh_reported = '0;
-    due_reported = '0;
+    hold_reported = '0;
     set_busy_reported = '0;
     for (int set = 0; set < NumBankSets; set++) begin
       set_level[set] = new();
       next_due[set] = Never;
       placed_refresh[set] = Never;
       set_refresh_before[set] = Never;
-      due_fall[set] = Never;
+      hold_fall[set] = Never;
+      hold_run[set] = 0;
       idle_low_until[set] = Never;
       idle_rise[set] = Never;
+      due_since[set] = Never;
+      backoff_until[set] = 0;
       lookup_refresh_delay[set] = -1;
       admit_refresh_delay[set] = -1;
     end
@@ -263,6 +287,8 @@ class be_model;
       owed[set] = 0;
       next_due[set] = now + longint'((2 * set + subch) * refresh_interval / (2 * NumBankSets));
       placed_refresh[set] = Never;
+      due_since[set] = Never;
+      backoff_until[set] = 0;
     end
   endfunction
 
@@ -457,19 +483,36 @@ class be_model;
         if (vif.refresh_busy[rank] === 1'b1) rank_refreshes++;
       end
     end
+    if (vif.rst_n !== 1'b1) reset_run = 0;
+    else if (reset_run < 3) reset_run++;
     for (int set = 0; set < NumBankSets; set++) begin
-      if (vif.set_refresh_due[set] !== due_reported[set] ||
-          vif.set_refresh_busy[set] !== set_busy_reported[set]) begin
-        lmf_model_set_refresh(subch, set, vif.set_refresh_due[set], vif.set_refresh_busy[set],
-                              cycle);
-        if (vif.set_refresh_due[set] === 1'b1 && due_reported[set] !== 1'b1) begin
-          due_rise[set] = cycle;
-          due_fall[set] = Never;
+      bit due = vif.set_refresh_due[set] === 1'b1;
+      bit busy = vif.set_refresh_busy[set] === 1'b1;
+      logic hold;
+      if (reset_run < 3 || !due) begin
+        hold_run[set] = 0;
+      end else if (hold_run[set] <= hold_limit) begin
+        hold_run[set]++;
+        if (hold_run[set] > hold_limit) begin
+          hold_limits++;
+          cover_hit("sb_hold_limit");
+          if (back_off && !due_while_owed) begin
+            error($sformatf("subch %0d: due level of set %0d high for more than %0d cycles", subch,
+                            set, hold_limit));
+          end
         end
-        if (vif.set_refresh_due[set] !== 1'b1 && due_reported[set] === 1'b1) due_fall[set] = cycle;
-        due_reported[set] = vif.set_refresh_due[set];
+      end
+      hold = (due && hold_run[set] > hold_limit) ? 1'b0 : vif.set_refresh_due[set];
+      if (hold !== hold_reported[set] || vif.set_refresh_busy[set] !== set_busy_reported[set]) begin
+        lmf_model_set_refresh(subch, set, hold, vif.set_refresh_busy[set], cycle);
+        if (hold === 1'b1 && hold_reported[set] !== 1'b1) begin
+          hold_rise[set] = cycle;
+          hold_fall[set] = Never;
+        end
+        if (hold !== 1'b1 && hold_reported[set] === 1'b1) hold_fall[set] = cycle;
+        hold_reported[set] = hold;
         set_busy_reported[set] = vif.set_refresh_busy[set];
-        set_level[set].update(vif.set_refresh_busy[set] === 1'b1, cycle);
+        set_level[set].update(busy, cycle);
       end
     end
 
@@ -737,7 +780,9 @@ class be_model;
   // sampled. A set refreshes early once it owes a refresh, read idle in the
   // cycle before, has no command in progress and last started a refresh at
   // least early_spacing cycles ago, and it is forced at a due time that finds
-  // the count at the limit.
+  // the count at the limit. The due level is high only while an early
+  // refresh could start, and falls for a back-off when no refresh has
+  // started in the hold limit after it rose.
   function void drive_set_refresh(longint unsigned next);
     logic [NumBankSets-1:0] due;
     logic [NumBankSets-1:0] busy;
@@ -780,8 +825,23 @@ class be_model;
           (!set_refreshed[set] || next >= set_refresh_start[set] + longint'(early_spacing))) begin
         start_set_refresh(set, next, SetRefreshEarly);
       end
-      due[set]  = owed[set] > 0;
       busy[set] = set_in_refresh(set, next);
+      if (due_while_owed) begin
+        due[set] = owed[set] > 0;
+        continue;
+      end
+      due[set] = owed[set] > 0 && !busy[set] && next >= backoff_until[set] &&
+          (!set_refreshed[set] || next >= set_refresh_start[set] + longint'(early_spacing));
+      if (!due[set]) begin
+        due_since[set] = Never;
+      end else if (due_since[set] == Never) begin
+        due_since[set] = next;
+      end else if (back_off && next >= due_since[set] + longint'(hold_limit)) begin
+        due[set] = 0;
+        due_since[set] = Never;
+        backoff_until[set] = next + longint'(early_spacing);
+        backoffs++;
+      end
     end
     vif.set_refresh_due  <= due;
     vif.set_refresh_busy <= busy;

@@ -206,6 +206,7 @@ class lmf_env;
       foreach (w_owed[port]) w_owed[port] = 0;
       quiesce = 0;
       refresh_aware = 0;
+      foreach (backend[subch]) backend[subch].hold_limit = be_model::HoldLimitReset;
       if (!home.in_reset) home.enter_reset();
       lmf_model_reset(now);
       load_model_config();
@@ -329,13 +330,15 @@ class lmf_env;
     lmf_model_quiesce(int'(quiesce), now);
   endfunction
 
-  // SCH_BANK writes take effect like CTRL writes; only REFRESH_AWARE is kept
+  // SCH_BANK writes take effect like CTRL writes; only REFRESH_AWARE and
+  // HOLD_LIMIT are kept, the limit in each back-end model
   function void track_sched_write();
     virtual lmf_apb_if vif = apb.vif;
     if (vif.psel !== 1'b1 || vif.penable !== 1'b1 || vif.pwrite !== 1'b1) return;
     if (vif.pready !== 1'b1 || vif.pslverr === 1'b1) return;
-    if (vif.paddr != 12'h168 || vif.pstrb[2] !== 1'b1) return;
-    refresh_aware = vif.pwdata[16];
+    if (vif.paddr != 12'h168) return;
+    if (vif.pstrb[2] === 1'b1) refresh_aware = vif.pwdata[16];
+    if (vif.pstrb[3] === 1'b1) foreach (backend[subch]) backend[subch].hold_limit = int'(vif.pwdata[31:24]);
   endfunction
 
   function int set_of_line(line_addr_t line);
@@ -360,8 +363,8 @@ class lmf_env;
     entry_coherent[subch][admit.entry] = admit.source == SourceCoh;
 
     // The back end has reported levels up to the lookup cycle, the cycle before
-    entry_due_rise[subch][admit.entry] = backend[subch].due_reported[set] === 1'b1 ?
-        backend[subch].due_rise[set] : be_model::Never;
+    entry_due_rise[subch][admit.entry] = backend[subch].hold_reported[set] === 1'b1 ?
+        backend[subch].hold_rise[set] : be_model::Never;
   endfunction
 
   // Whether an entry was admitted while its set was due and the level stayed
@@ -371,8 +374,8 @@ class lmf_env;
     int set = entry_set[subch][entry];
     be_model backend_model = backend[subch];
     if (entry_due_rise[subch][entry] == be_model::Never) return 0;
-    if (backend_model.due_rise[set] != entry_due_rise[subch][entry]) return 0;
-    return backend_model.due_reported[set] === 1'b1 || backend_model.due_fall[set] + 3 >= now;
+    if (backend_model.hold_rise[set] != entry_due_rise[subch][entry]) return 0;
+    return backend_model.hold_reported[set] === 1'b1 || backend_model.hold_fall[set] + 3 >= now;
   endfunction
 
   function void track_pick(int subch, pick_evt_t pick, longint unsigned now);
@@ -383,7 +386,7 @@ class lmf_env;
         if (pick.tier != TierUrgent) begin
           due_rule_picks[subch][refresh_aware]++;
         end else if (refresh_aware &&
-                     backend[subch].due_reported[entry_set[subch][pick.entry]] === 1'b1) begin
+                     backend[subch].hold_reported[entry_set[subch][pick.entry]] === 1'b1) begin
           held_urgent_picks[subch]++;
           cover_hit("sb_held_urgent_pick");
         end

@@ -75,6 +75,7 @@ class lmf_plan_cover;
       bins sb_refresh_early = {64};
       bins sb_refresh_forced = {65};
       bins sb_held_urgent_pick = {66};
+      bins sb_hold_limit = {67};
     }
   endgroup
 
@@ -146,7 +147,8 @@ class lmf_plan_cover;
         "be_set_refresh_fourth_cycle",
         "sb_refresh_early",
         "sb_refresh_forced",
-        "sb_held_urgent_pick"
+        "sb_held_urgent_pick",
+        "sb_hold_limit"
     };
     plan_cg = new();
     foreach (names[i]) index[names[i]] = i;

@@ -125,7 +125,7 @@ class csr_refuse_test extends wr_test_base;
     csr.write(env, 12'h168, 32'h00001000);
     csr.write(env, 12'h168, 32'h00000004);
     csr.write(env, 12'h168, 32'h00000101);
-    csr.write(env, 12'h168, 32'h00001004);
+    csr.write(env, 12'h168, 32'h80001004);
 
     // Fields with no rule take any value, zero included
     csr.write(env, 12'h150, 32'h0);

@@ -101,6 +101,7 @@ package lmf_tests_pkg;
   `include "refresh_sb_reset.svh"
   `include "refresh_sb_stuck.svh"
   `include "refresh_sb_order.svh"
+  `include "refresh_sb_owed.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -486,6 +487,10 @@ package lmf_tests_pkg;
       end
       "refresh_sb_order": begin
         refresh_sb_order_test test = new();
+        return test;
+      end
+      "refresh_sb_owed": begin
+        refresh_sb_owed_test test = new();
         return test;
       end
       default: return null;

@@ -594,7 +594,7 @@ class csr_map;
         32'h007F7F7F);
     add(12'h160, "SCH_WATERMARK", AccessProt, 32'h00080820, 32'h007F7F7F);
     add(12'h164, "SCH_TIMEOUT", AccessProt, 32'h02000080, 32'h0FFF03FF);
-    add(12'h168, "SCH_BANK", AccessProt, 32'h00001004, 32'h0001FF0F);
+    add(12'h168, "SCH_BANK", AccessProt, 32'h80001004, 32'hFF01FF0F);
     add(12'h180, "QOS_RT_LEVEL", AccessProt, 32'h000C0C0C, 32'h000F0F0F);
     add(12'h184, "QOS_RATE", AccessProt, 32'h0, 32'h00FFFFFF);
     add(12'h188, "QOS_BURST", AccessProt, 32'h00101010, 32'h00FFFFFF);

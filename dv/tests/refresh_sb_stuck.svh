@@ -1,12 +1,15 @@
-// Held entries of a set whose due level never falls, against the current mode
+// Held entries of a set whose due level never falls, against the current mode,
+// and the hold limit
 
 class refresh_sb_stuck_test extends refresh_sb_base;
   localparam int StreamNone = 0;
   localparam int StreamReads = 1;
   localparam int StreamWrites = 2;
   int rounds = 4;
-  int wait_limit = 64;
+  int wait_limit = 16;
   int slack = 16;
+  int late_slack = 12;
+  int late_picks;
   int stream_depth = 8;
   int settle_cycles = 300;
   int stream = StreamNone;
@@ -53,6 +56,46 @@ class refresh_sb_stuck_test extends refresh_sb_base;
     return line_in_set(0, set, group, row);
   endfunction
 
+  // Lower the set's due level for a few cycles and raise it again, so that
+  // the block holds the set for up to 64 cycles from the rise
+  task rearm(lmf_env env);
+    be_model backend = env.backend[0];
+    int owed = backend.owed[set];
+    backend.owe(set, 0);
+    env.wait_cycles(4);
+    backend.owe(set, owed);
+    env.wait_cycles(2);
+  endtask
+
+  // A read of the mode's kind, admitted well after the level rose, is not
+  // held: it goes before it could turn urgent
+  task late_request(lmf_env env, int index);
+    string what = $sformatf("%s late read round %0d", name, index);
+    longint unsigned line = row_miss_line(env);
+    int from = monitor.admits.size();
+    int late;
+    wr_admit_t entry;
+    longint unsigned waited;
+    rearm(env);
+    env.wait_cycles(int'(csr.value[CsrSchBank][31:24]) + late_slack);
+    env.master[2].read(set_read(line, 8'h60 + index));
+    wait_admission(env, from, 2, line, 0, 2000, what, late);
+    if (late < 0) return;
+    wait_pick(env, late, 2000, what);
+    entry = monitor.admits[late];
+    if (entry.pick_cycle == 0) return;
+    waited = entry.pick_cycle - entry.cycle;
+    $display("[%0d] %s: line %0h admitted at %0d, picked at %0d from tier %0d, waited %0d cycles",
+             env.cycle(), what, line, entry.cycle, entry.pick_cycle, entry.tier, waited);
+    if (!env.backend[0].set_due(set)) error($sformatf("%s: set %0d no longer due", what, set));
+    if (entry.tier == TierUrgent || waited >= wait_limit) begin
+      error($sformatf("%s: picked from tier %0d after %0d cycles, expected before wait_limit %0d",
+                      what, entry.tier, waited, wait_limit));
+    end else begin
+      late_picks++;
+    end
+  endtask
+
   // One held request from port 2, picked from the urgent tier in the mode
   // that the stream keeps
   task held_request(lmf_env env, bit write, int index);
@@ -63,6 +106,7 @@ class refresh_sb_stuck_test extends refresh_sb_base;
     int held;
     wr_admit_t entry;
     longint unsigned waited;
+    rearm(env);
     if (write) begin
       axi_burst b = gen.line_write(line, 1);
       b.id = AxiIdWidth'(8'h70 + index);
@@ -124,8 +168,10 @@ class refresh_sb_stuck_test extends refresh_sb_base;
     place_only(env);
     write_wait_limit(env, wait_limit);
 
-    // The set stays due and is refreshed only at its deadline
+    // The set stays due and is refreshed only at its deadline, by a back end
+    // that keeps the level high through the refresh as well
     backend.early_off[set] = 1;
+    backend.due_while_owed = 1;
     backend.place_due(set, env.cycle() + 2);
     $display("[%0d] %s: set %0d of subch 0 due from cycle %0d, no early refresh", env.cycle(), name,
              set, env.cycle() + 2);
@@ -137,6 +183,7 @@ class refresh_sb_stuck_test extends refresh_sb_base;
     stream = StreamReads;
     env.wait_cycles(settle_cycles);
     for (int index = 0; index < rounds; index++) held_request(env, 1, index);
+    for (int index = 0; index < rounds; index++) late_request(env, index);
     stream = StreamWrites;
     reach_deadline(env);
     env.wait_cycles(settle_cycles);
@@ -150,6 +197,10 @@ class refresh_sb_stuck_test extends refresh_sb_base;
     if (held_picks != 2 * rounds) begin
       error($sformatf("%s: %0d of %0d held requests went as expected", name, held_picks,
                       2 * rounds));
+    end
+    if (late_picks != rounds) begin
+      error($sformatf("%s: %0d of %0d late reads went before wait_limit", name, late_picks,
+                      rounds));
     end
     if (tally.early(env, 0) != 0 || tally.forced(env, 0) != 1) begin
       error($sformatf("%s: %0d early and %0d forced refreshes, expected only the one at the deadline",
