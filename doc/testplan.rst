@@ -1520,7 +1520,7 @@ Mutants
 -------
 
 The mutation run measures how well the suite catches faults in the RTL. Each
-of its 34 mutants is a deliberate one-line fault, planted in a scratch copy of
+of its 36 mutants is a deliberate one-line fault, planted in a scratch copy of
 the repository and never in the product, and each is run against one suite
 test. A mutant is killed when that test fails. ``dv/mutants/README.rst``
 describes the draw, the operators and the rules of the table
@@ -1535,7 +1535,8 @@ dropped with ``draw.sh prune``, and the table was topped up with
 ``draw.sh add 5`` drew M37 and M38. The table was full when same-bank refresh
 awareness was added, so M39 to M42 were drawn from the lines of that change
 alone with ``draw.sh since 72495f9 6``, where 72495f9 is the last revision
-before it.
+before it. M43 and M44 were drawn in the same way from the lines of the hold
+limit with ``draw.sh since f13c3b1 7``.
 
 Run it with ``make mutants OUT=build JOBS=2``. It first checks that every
 row's test passes unmutated, then prints one line per mutant and a summary,
@@ -1592,9 +1593,11 @@ M39   lmf_sched           control  and_to_or         refresh_sb_lone 1 default  
 M40   lmf_admit           control  lt_to_le          refresh_sb_reset 1 default    equivalent
 M41   lmf_sched_qualify   data     drop_invert       refresh_sb_stream 1 default   killed
 M42   lmf_sched_qualify   data     drop_not          wr_watermark 1 default        killed
+M43   lmf_bank_track      control  fill_zero_to_one  refresh_sb_owed 1 default     killed
+M44   lmf_bank_track      control  drop_not          refresh_sb_owed 1 default     killed
 ====  ==================  =======  ================  ============================  ========
 
-28 mutants are killed, four are proved equivalent and two are waived. The
+30 mutants are killed, four are proved equivalent and two are waived. The
 equivalent ones:
 
 - M19 changes the flop branch of ``lmf_ram_1r1w``, which is built only for a
