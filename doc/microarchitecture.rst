@@ -250,10 +250,11 @@ Refresh levels
   with zero where the set's due level is low, and otherwise counts up by one
   while it is below HOLD_LIMIT. The flop of the hold level takes due AND
   (count < HOLD_LIMIT), so the level falls at the edge that ends cycle
-  HOLD_LIMIT + 1 of the due level. The count and the hold level reset with the block's logic, two
-  cycles after ``rst_n`` rises. The compare is between flops of the count and
-  the register, so the path from the due port is one AND into the flop, and the increment and compare are flop to flop. Nothing that
-  reads the hold level gains logic.
+  HOLD_LIMIT + 1 of the due level. The count and the hold level reset with
+  the block's logic, two cycles after ``rst_n`` rises. The compare is between
+  flops of the count and the register, so the path from the due port is one
+  AND into the flop, and the increment and compare are flop to flop. Nothing
+  that reads the hold level gains logic.
 
 Due holds
   Bank tracking keeps one bit per entry, ``admitted_due``, set for an entry
