@@ -918,7 +918,8 @@ itself says so. In the min build the coherent parts are left out.
    * - refresh_sb_lone
      - Bank busy 200 cycles per command, the block otherwise idle. A read R0
        of set S of subchannel 0 is sent, S falls due (placed by the test) 40
-       to 100 cycles after R0's command, and a lone read R1 of another row of
+       to 100 cycles before R0's bank is free, inside the hold limit, and a
+       lone read R1 of another row of
        S, in R0's bank or in another bank of S, is admitted 0 to 20 cycles
        later. Eight rounds
      - No command of R1 before the refresh of S starts. The refresh is

@@ -46,8 +46,10 @@ class refresh_sb_lone_test extends refresh_sb_base;
     if (monitor.admits[first].pick_cycle == 0) return;
     bank_free = backend.bank_ready[bank_in_set(set, first_group)];
 
-    // S falls due while R0's bank is busy, then R1 follows
-    due_at = monitor.admits[first].pick_cycle + longint'($urandom_range(100, 40));
+    // S falls due 40 to 100 cycles before R0's bank is free, inside the hold
+    // limit, then R1 follows
+    due_at = bank_free - longint'($urandom_range(100, 40));
+    if (due_at <= env.cycle()) due_at = env.cycle() + 1;
     backend.place_due(set, due_at);
     while (env.cycle() < due_at) @(posedge env.sys.clk);
     env.wait_cycles($urandom_range(16));
