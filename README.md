@@ -55,7 +55,7 @@ block misses, and the limits of its checks, are in Known issues.
 | 128-line ROB with two-copy banks, per-port order rings freed out of order, and forward buffers | both |
 | Coherent port: credits returned per request, quiesce handshake, ReadLine, WriteFull, WritePartial, a bounded WriteAck wait | default |
 | QoS: token buckets, weighted shares across both subchannels, latency timers | default |
-| Same-bank refresh awareness: per-set refresh levels from the back end, the work of a due set held back (SCH_BANK.REFRESH_AWARE) so that the set runs empty, and a per-set idle output to the back end | both |
+| Same-bank refresh awareness: per-set refresh levels from the back end, the work of a due set held back (SCH_BANK.REFRESH_AWARE) for at most SCH_BANK.HOLD_LIMIT cycles per rise of the level so that the set runs empty, and a per-set idle output to the back end | both |
 | APB4 registers, quiesce and IDLE (AR still taken while an accepted write owes W data), refusal of illegal settings, error status with the address of every error kind and an overflow flag, interrupt | both |
 
 The C register header is `include/lmf_regs.h`.
@@ -106,7 +106,7 @@ unless stated.
 | Coherent wait, AXI ports saturating one bank with row-hit writes, or reads and writes | at most 256 cycles | 214 to 227 cycles (`coh_latency_writes`, seeds 1 to 10) and 217 to 227 cycles (`coh_latency_mixed`, seeds 1 to 10) | `make test TEST=coh_latency_mixed SEED=n` |
 | Coherent wait with AXI entries ahead on the coherent request's line, and beside a stream of AXI reads and partial writes to a coherent write's line | at most 256 cycles | 215 to 224 cycles (`coh_mark`, seeds 1 to 5) | `make test TEST=coh_mark SEED=n` |
 | Coherent wait while an AXI master holds back a write's W data for 5,000 cycles | at most 256 cycles | 225 to 249 cycles (`w_withhold`, seeds 1 to 3, where the home node also reads and writes the held line) | `make test TEST=w_withhold SEED=n` |
-| Sustained dispatch, random reads, 3 ports, same-bank refresh with REFRESH_AWARE set | at least 0.97 per subchannel per cycle | 0.971 or more on 19 of the 20 runs (seeds 1 to 10 of each build); seed 1 of the default build gives 0.966, see Known issues | `make test TEST=refresh_sb SEED=n` |
+| Sustained dispatch, random reads, 3 ports, same-bank refresh with REFRESH_AWARE set | at least 0.97 per subchannel per cycle | 0.973 or more on 18 of the 20 runs (seeds 1 to 10 of each build); seeds 1 and 10 of the default build give 0.966 and 0.968, see Known issues | `make test TEST=refresh_sb SEED=n` |
 | Same-bank refreshes forced at their deadline, row hits queued to every set | fewer with REFRESH_AWARE set than with it clear, no missed deadline | 0 with it set against 16 per subchannel with it clear, in reads and in reads and writes (`refresh_sb_busy`, seeds 1 to 3 default, seed 1 min); on random reads neither setting forces one | `make test TEST=refresh_sb_busy SEED=n` |
 | Coherent wait with same-bank refresh, AXI ports saturating one bank | at most 256 cycles (the specification's bound is 218) | 141 to 149 cycles (`coh_latency_sb`, seeds 1 to 5) | `make test TEST=coh_latency_sb SEED=n` |
 | Write lines admitted, one port, full-width INCR bursts | one line per cycle | 0.998 (default), 1.000 (min) over 800 lines | `make test TEST=wr_line_rate` |
@@ -115,7 +115,7 @@ unless stated.
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.990 lines per cycle | `make unit` |
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 61 of 61 cover points; min: 99.9%, 96.4%, 55 of 61 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
-| Mutants | every one killed or proved equivalent, at most two waived | 34 mutants: 28 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 36 mutants: 30 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+91 ps default, +108 ps min); the netlist before repair misses by 163.6 ps (default) and 295.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
 | Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC +29.1 ps (subchannel) and +44.8 ps (min subchannel), worst hold slack at BC +25.7 ps; the port, the subchannel and the CSR of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port of both builds again after the write admission rework and the subchannel and the CSR of both builds again with same-bank refresh awareness | `make pnr-equiv` |
@@ -148,30 +148,32 @@ completes.
   cycles of the window (none in the min build). Release 1.0 made three
   attempts at the figure (QoS holds, admission at a ROB line's free, per-port
   ROB reserves); the deeper read queues are the fourth.
-- Sustained dispatch with same-bank refresh misses 0.97 on one seed.
-  `refresh_sb` seed 1 of the default build gives 0.966 on subchannel 0 with
-  REFRESH_AWARE set and 0.968 with it clear, so awareness is not the cause.
-  In the aware phase subchannel 0 goes without a pick in 338 of the 10,000
-  cycles, 335 of them while every pending entry waits for its bank. The
-  scheduler loses no pick there: subchannel 0 is short of requests. Its pool
-  holds 10.2 entries on average, and in 179 of those cycles no port has a
-  read queued for it at all. The seed offers subchannel 1 1.6% more lines
-  (9,860 against 9,706 in the window), and subchannel 1 is held by its ROB
-  lines. In its cycles without a pick the ports hold 46.8 of its 48 AXI
-  lines, and 7 of its 13.6 pending reads wait for a set in refresh. Its
-  read queues stay full, and each port's splitter stops on them for 424 to
-  712 cycles while the lines behind for subchannel 0 wait. The min build,
-  with 64 AXI lines per half, gives 0.975 and 0.999 on the same seed, and a
-  trial of the default build with 64 AXI lines gave 0.974 and 0.999. A trial that
-  arbitrated the heads to a set in refresh last gave 0.966 and was dropped.
-  More ROB lines for AXI reads in the default build, or a splitter that can
-  pass a blocked line, would change a reserve or an ordering rule, so
-  either needs the specification and its review first. The other 19 runs
-  of the two builds pass, the lowest at 0.971 (seed 10, subchannel 1).
-  Under Verilator, where each seed draws another random case, seed 1 of the
-  min build gives 0.967 with REFRESH_AWARE set and 0.975 with it clear; it is
-  listed in `dv/coverage/known.txt`. This is the second attempt at the
-  figure with same-bank refresh.
+- Sustained dispatch with same-bank refresh misses 0.97 on two seeds of the
+  default build, after two attempts. `refresh_sb` seed 1 gives 0.966 on
+  subchannel 0 with REFRESH_AWARE set and 0.968 with it clear, so awareness
+  is not the cause. In the aware phase subchannel 0 goes without a pick in
+  338 of the 10,000 cycles, 335 of them while every pending entry waits for
+  its bank. The scheduler loses no pick there: subchannel 0 is short of
+  requests. Its pool holds 10.2 entries on average, and in 179 of those
+  cycles no port has a read queued for it at all. The seed offers subchannel
+  1 1.6% more lines (9,860 against 9,706 in the window), and subchannel 1 is
+  held by its ROB lines. In its cycles without a pick the ports hold 46.8 of
+  its 48 AXI lines, and 7 of its 13.6 pending reads wait for a set in
+  refresh. Its read queues stay full, and each port's splitter stops on them
+  for 424 to 712 cycles while the lines behind for subchannel 0 wait. The min
+  build, with 64 AXI lines per half, gives 0.973 and 0.998 on the same seed,
+  and a trial of the default build with 64 AXI lines gave 0.974 and 0.999. A
+  trial that arbitrated the heads to a set in refresh last gave 0.966 and was
+  dropped. More ROB lines for AXI reads in the default build, or a splitter
+  that can pass a blocked line, would change a reserve or an ordering rule,
+  so either needs the specification and its review first. Seed 10 gives
+  0.968 on subchannel 1 (0.979 with REFRESH_AWARE clear); it gave 0.971
+  before the back-end model kept the rules for the due level, which move the
+  refresh times, and no hold reaches the hold limit in this test. The other
+  18 runs of the two builds pass, the lowest at 0.973. Under Verilator, where
+  each seed draws another random case, seed 1 of the min build gave 0.967
+  with REFRESH_AWARE set and 0.975 with it clear; it is listed in
+  `dv/coverage/known.txt`.
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
@@ -197,16 +199,12 @@ completes.
   whole.
   The platform has one Liberty view of the register-file macro, which is used
   at both corners.
-- A set whose refresh stays due across several refreshes holds its new
-  entries until they turn urgent. An entry admitted while its set is due
-  stays held until the due level falls, and a back end that owes a set more
-  than one refresh keeps the level high between them, so the set is refreshed
-  early again and again while its entries wait for `wait_limit` (512
-  cycles at reset). A test that left every set owing 1 to 3 refreshes saw
-  subchannel 0 make no pick for over 400 cycles and reads wait up to 671
-  cycles; `refresh_sb_busy` pays the owed refreshes off before each phase.
-  Clearing the admitted-while-due state when a refresh of the set starts
-  would end it; that change needs the specification and its review first.
+- A back end that keeps a set's due level high while it cannot refresh the
+  set, against the interface's rules for the level, still costs the set's
+  work up to SCH_BANK.HOLD_LIMIT cycles (128 at reset) per rise of the level.
+  In `refresh_sb_owed`, where every set owes 1 to 3 refreshes, reads wait up
+  to 444 cycles with the level kept high against 231 with the rules kept.
+  No test aims at the cycle in which the limit ends a hold after a reset.
 - Admission does not share a full bank fairly between two ports. In
   `refresh_sb_stream`, ports 0 and 1 both keep reads of one capped bank
   queued, and port 1 completed 9 of them against port 0's 207, one read
