@@ -811,8 +811,7 @@ entries of a due set that it need not send now (Scheduling, Due refreshes), so
 that the set runs empty. The block cannot tell why a level is high, so a level
 kept high while no refresh of the set can start holds the set's work for
 nothing, for up to HOLD_LIMIT cycles after each rise of the level
-(Scheduling, Due refreshes, Hold limit). Drive the
-level by these rules:
+(Scheduling, Due refreshes, Hold limit). Drive the level by these rules:
 
 - Raise it for a set only while you owe the set a same-bank refresh and would
   start one as soon as the set reads idle on ``be_set_idle`` and its banks have
@@ -826,8 +825,8 @@ level by these rules:
   and where that leaves a gap the set's work runs in it.
 - If no refresh of the set has started by cycle R + L - 1, where the level
   rose in cycle R and L is HOLD_LIMIT, lower the level in cycle R + L and keep
-  it low for a back-off of your choice before raising it again. The block
-  holds the set in no cycle after R + L - 1 of the level anyway. The set may
+  it low for a back-off of your choice before raising it again. The hold
+  level of the set is low from cycle R + L anyway. The set may
   never run empty: coherent requests and urgent entries are not held, and a
   stream of coherent reads to one bank of the set keeps it busy, so only a
   refresh at the deadline will come.
