@@ -27,6 +27,8 @@ module lmf_admit_class
 
   typedef logic [NumClasses-1:0][CountWidth-1:0] counts_t;
 
+  logic    [NumClasses-1:0][           6:0] reserve_q;
+  logic    [NumClasses-1:0][           2:0] alpha_exp_q;
   counts_t                                  counts       [NumClasses+1];
   logic    [  NumClasses:0][NumClasses-1:0] outcome;
   logic    [  SumWidth-1:0]                 reserve_sum;
@@ -43,7 +45,7 @@ module lmf_admit_class
     logic [  SumWidth-1:0]                 shared_free;
     excess_sum = '0;
     for (int cls = 0; cls < NumClasses; cls++) begin
-      excess[cls] = (count[cls] > reserve[cls]) ? count[cls] - reserve[cls] : '0;
+      excess[cls] = (count[cls] > reserve_q[cls]) ? count[cls] - reserve_q[cls] : '0;
       excess_sum  = excess_sum + SumWidth'(excess[cls]);
     end
     shared_free = (excess_sum < shared_total) ? shared_total - excess_sum : '0;
@@ -51,25 +53,39 @@ module lmf_admit_class
       logic [ScaledWidth-1:0] excess_scaled;
       logic [ScaledWidth-1:0] free_scaled;
       logic [            2:0] shift;
-      if (alpha_exp[cls][2]) begin
-        shift         = ~alpha_exp[cls] + 3'd1;
+      if (alpha_exp_q[cls][2]) begin
+        shift         = ~alpha_exp_q[cls] + 3'd1;
         excess_scaled = ScaledWidth'(excess[cls]) << shift;
         free_scaled   = ScaledWidth'(shared_free);
       end else begin
-        shift         = alpha_exp[cls];
+        shift         = alpha_exp_q[cls];
         excess_scaled = ScaledWidth'(excess[cls]);
         free_scaled   = ScaledWidth'(shared_free) << shift;
       end
-      result[cls] = (count[cls] < reserve[cls]) || (excess_scaled < free_scaled);
+      result[cls] = (count[cls] < reserve_q[cls]) || (excess_scaled < free_scaled);
     end
     return result;
   endfunction
+
+  // Copy the class fields
+  // They are protected and change only while the block is quiesced and idle, so
+  // the copy is exact in every cycle in which a request can commit. The copy
+  // keeps the path from the CSR out of the class rule.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_q   <= '0;
+      alpha_exp_q <= '0;
+    end else begin
+      reserve_q   <= reserve;
+      alpha_exp_q <= alpha_exp;
+    end
+  end
 
   // Size the shared part
   always_comb begin
     reserve_sum = '0;
     for (int cls = 0; cls < NumClasses; cls++) begin
-      reserve_sum = reserve_sum + SumWidth'(reserve[cls]);
+      reserve_sum = reserve_sum + SumWidth'(reserve_q[cls]);
     end
     shared_total = (reserve_sum < SumWidth'(PoolEntries)) ?
         SumWidth'(PoolEntries) - reserve_sum : '0;
@@ -109,6 +125,11 @@ module lmf_admit_class
   a_commit_allowed :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> allowed[commit_class])
   else $error("class %0d committed without its allowance", commit_class);
+
+  a_fields_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit |-> (reserve_q == reserve) && (alpha_exp_q == alpha_exp))
+  else $error("class %0d committed while the class fields changed", commit_class);
 
   a_rule_on_true_counts :
   assert property (@(posedge clk) disable iff (!rst_n) commit |-> outcome[NumClasses][commit_class])
