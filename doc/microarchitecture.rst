@@ -492,9 +492,11 @@ ROB
   slots wait for each other.
 
 Class allowance
-  Admission keeps one allowance flop per class, loaded at every edge. In each
-  cycle it evaluates the class rule four times from the registered class
-  counts and CSR fields, each time with one entry added to a different class,
+  Admission keeps one allowance flop per class, loaded at every edge, and a
+  copy of the class fields of the CSR (reserves and exponents) in flops of
+  its own. In each cycle it evaluates the class rule four times from the
+  registered class counts and that copy, each time with one entry added to a
+  different class,
   and the class of the request that commits in that cycle selects which
   result is loaded. With no commit the counts as registered are used. Frees of
   the cycle are not subtracted. The arbitration of the next cycle reads only
@@ -502,7 +504,9 @@ Class allowance
   arbitration to the class counts within one cycle. The flops reset to
   refuse every class, which costs nothing because the ports are closed after
   reset. The protected fields change only while the block is quiesced and
-  idle, so the one-cycle delay of a CSR write is never seen by a request.
+  idle, so the two-cycle delay of a CSR write, through the copy and the
+  allowance, is never seen by a request. The copy keeps the CSR's outputs
+  out of the class rule's paths.
 
 Opening after reset
   ``lmf_top`` keeps every port closed, ignores back-end returns and credit
