@@ -116,7 +116,7 @@ unless stated.
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 61 of 61 cover points; min: 99.9%, 96.4%, 55 of 61 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 36 mutants: 30 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
-| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+91 ps default, +108 ps min); the netlist before repair misses by 163.6 ps (default) and 295.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
+| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+34 ps default, +94 ps min); the netlist before repair misses by 194.0 ps (default) and 218.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
 | Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC +29.1 ps (subchannel) and +44.8 ps (min subchannel), worst hold slack at BC +25.7 ps; the port, the subchannel and the CSR of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port of both builds again after the write admission rework and the subchannel and the CSR of both builds again with same-bank refresh awareness | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed | `make gate` |
@@ -183,7 +183,7 @@ completes.
   to 1,823 cycles under saturating traffic, with or without the held W data,
   while every coherent request meets 256 cycles.
 - The written netlist of the whole design misses 2.78 ns before layout repair
-  by 163.6 ps (default) and 295.8 ps (min), in the ROB line rule of admission
+  by 194.0 ps (default) and 218.8 ps (min), in the ROB line rule of admission
   on its way into the hazard CAM (`syn/README.rst`, What still fails in the
   netlist).
   The routed layout of every unit meets the clock at both corners, so the
