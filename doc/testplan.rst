@@ -792,13 +792,14 @@ coh_absent          Min build only: 16 rounds of coherent        Every coherent 
                     requests without credits next to AXI         payload included, zero at every edge
                     traffic, then QUIESCE                        after the first reset
 coh_tag_reuse       Rank 0 of subchannel 0 in refresh for 12     Every response checked by the model; no
-                    to 32 cycles, four passes; a WritePartial    grant ahead of the credits due by the
-                    to it with tag C5, whose tag is reused at    credit rule in any cycle, and at the end
-                    once after its WriteAck for a WriteFull to   exactly the 16 at opening plus those due;
-                    rank 1 and then a ReadLine of the held       at least 8 held writes whose tag was
-                    line; ReadLines to subchannel 1 keep         reused before their dispatch, and at least
-                    ReadData on the response channel             one dispatch in the cycle of the reused
-                                                                 tag's WriteAck
+                    to 32 cycles, up to 12 passes; a             grant ahead of the credits due by the
+                    WritePartial to it with tag C5, whose tag    credit rule in any cycle, and at the end
+                    is reused at once after its WriteAck for a   exactly the 16 at opening plus those due;
+                    WriteFull to rank 1 and then a ReadLine of   at least 8 held writes whose tag was
+                    the held line; ReadLines to subchannel 1     reused before their dispatch, and at least
+                    keep ReadData on the response channel. The   one dispatch in the cycle of the reused
+                    sweep stops after the first pass that meets  tag's WriteAck
+                    the checks on the right
 coh_credit_full     Reserves set to 16 coherent, 1 real-time     Every request answered once. No grant of
                     and 47 best-effort. A WriteFull to rank 1    subchannel 0 ahead of the credits due by
                     of subchannel 0, held there by a refresh,    the credit rule in any cycle, and at the

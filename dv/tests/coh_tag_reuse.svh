@@ -4,7 +4,7 @@ class coh_tag_reuse_test extends coh_test_base;
   localparam int ReusedTag = 'hC5;
   localparam int FirstHold = 12;
   localparam int LastHold = 32;
-  localparam int Passes = 4;
+  localparam int MaxPasses = 12;
   localparam int MinReusedWhileHeld = 8;
   localparam int StreamLead = 40;
   localparam int RankBanks = NumBanks / NumRanks;
@@ -210,9 +210,11 @@ class coh_tag_reuse_test extends coh_test_base;
     join_none
 
     // Sweep the refresh length so that the held write's pick meets the
-    // WriteAck of the write that reused its tag
-    for (int pass = 0; pass < Passes; pass++) begin
+    // WriteAck of the write that reused its tag. The meeting depends on the
+    // ReadData ahead of the WriteAck, so sweep again until it has been seen.
+    for (int pass = 0; pass < MaxPasses; pass++) begin
       for (int hold = FirstHold; hold <= LastHold; hold++) round(env, hold);
+      if (crossings > 0 && reused_while_held >= MinReusedWhileHeld) break;
     end
     home.fixed_tag[0] = -1;
 
