@@ -117,7 +117,7 @@ unless stated.
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 36 mutants: 30 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+34 ps default, +94 ps min); the netlist before repair misses by 194.0 ps (default) and 218.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
-| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC +29.1 ps (subchannel) and +44.8 ps (min subchannel), worst hold slack at BC +25.7 ps; the port, the subchannel and the CSR of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
+| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -0.8 ps (subchannel, a miss, see Known issues) and +53.7 ps (min subchannel), worst hold slack at BC +23.8 ps; the port, the subchannel and the CSR of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port of both builds again after the write admission rework and the subchannel and the CSR of both builds again with same-bank refresh awareness | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed | `make gate` |
 
@@ -210,9 +210,13 @@ completes.
   queued, and port 1 completed 9 of them against port 0's 207, one read
   waiting 2,407 cycles, while port 2 was admitted almost every cycle.
   AXI reads have no latency bound in the specification (above).
-- The subchannel meets the clock in layout by +29.1 ps (default) and
-  +44.8 ps (min) at WC, under 2% of the period, on its path from the ROB's
-  freed lines through the ROB line rule into the hazard CAM.
+- The layout of the default build's subchannel misses setup at WC by 0.8 ps
+  (total -1.0 ps on two endpoints), on its path from the ROB's freed lines
+  through the ROB line rule into the hazard CAM, after two attempts on the
+  design with the hold limit: -11.6 ps, then -0.8 ps once the class fields
+  were copied into admission through a register. Hold buffers at BC on the
+  unit's input paths sit on this path (`syn/README.rst`, Layout). The min
+  build's subchannel meets the clock by +53.7 ps.
 - The reference model does not flag a mode that should have changed but did
   not, counts wait-limit urgency for coherent reads only, judges AXI rivals in
   a settled mode only, never counts a coherent write's data as complete or a
