@@ -118,7 +118,7 @@ unless stated.
 | Mutants | every one killed or proved equivalent, at most two waived | 36 mutants: 30 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+34 ps default, +94 ps min); the netlist before repair misses by 194.0 ps (default) and 218.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
 | Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -0.8 ps (subchannel, a miss, see Known issues) and +53.7 ps (min subchannel), worst hold slack at BC +23.8 ps; the port, the subchannel and the CSR of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
-| Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port of both builds again after the write admission rework and the subchannel and the CSR of both builds again with same-bank refresh awareness | `make pnr-equiv` |
+| Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port of both builds again after the write admission rework and the subchannel and the CSR of both builds again with same-bank refresh awareness and its hold limit | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed | `make gate` |
 
 Not run: simulation of a routed netlist, a layout of the whole block in one
