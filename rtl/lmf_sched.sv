@@ -671,8 +671,15 @@ module lmf_sched
   assert property (@(posedge clk) disable iff (!rst_n) last_pick_bank |-> !command_set_idle)
   else $error("set of entry %0d idle in the cycle of its command", $sampled(pick.entry));
 
+  // A simulation that starts with reset low and its flops drawn at random
+  // clears the flops at the first edge, which has no reset edge before it, so
+  // the check starts from the second edge in reset.
+  logic reset_edge_seen;
+  initial reset_edge_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_edge_seen <= 1'b1;
+
   set_idle_in_reset :
-  assert property (@(posedge clk) !rst_n |-> set_idle == '0)
+  assert property (@(posedge clk) !rst_n && reset_edge_seen |-> set_idle == '0)
   else $error("set idle %b in reset", set_idle);
 `endif
 
