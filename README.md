@@ -171,9 +171,9 @@ completes.
   before the back-end model kept the rules for the due level, which move the
   refresh times, and no hold reaches the hold limit in this test. The other
   18 runs of the two builds pass, the lowest at 0.973. Under Verilator, where
-  each seed draws another random case, seed 1 of the min build gave 0.967
-  with REFRESH_AWARE set and 0.975 with it clear; it is listed in
-  `dv/coverage/known.txt`.
+  each seed draws another random case, seed 7 of the default build gives
+  0.970 (0.9698) with REFRESH_AWARE set and 0.977 with it clear; it is listed
+  in `dv/coverage/known.txt`.
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
@@ -199,6 +199,15 @@ completes.
   whole.
   The platform has one Liberty view of the register-file macro, which is used
   at both corners.
+- Under Verilator, `release_soak` seed 4 of the default build fails: the
+  reference model flags four WriteAcks sent while the ReadData of one
+  coherent read waits, 22 cycles after its data came back from the back end.
+  The response port sends a WriteAck only when the ROB presents no line, so
+  the ROB had not yet passed that line to the port. The model counts a
+  coherent read as ready 16 cycles after its return, which the specification
+  does not bound, and why the ROB held the line longer is not yet known. The
+  case is listed in `dv/coverage/known.txt`; it fails on the feature branch
+  before the hold limit too and passes on the release design.
 - A back end that keeps a set's due level high while it cannot refresh the
   set, against the interface's rules for the level, still costs the set's
   work up to SCH_BANK.HOLD_LIMIT cycles (128 at reset) per rise of the level.
