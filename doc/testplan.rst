@@ -1496,15 +1496,19 @@ refresh_sb, min build      0.967 (seed 1, REFRESH_AWARE set)
 Results
 ~~~~~~~
 
-``make coverage OUT=build JOBS=3`` on the design with writes admitted with
-their data gave the figures below. Every suite line passed under Verilator
-except those listed above and the suite's known issue ``coh_starve`` seed 11.
+The coverage run of CI (8 jobs) on the design with same-bank refresh
+awareness and its hold limit gave the figures below. Every suite line passed
+under Verilator except those now listed above, the suite's known issue
+``coh_starve`` seed 11, and ``random_start`` seed 2 of the min build, which
+tripped the check of ``be_set_idle`` in reset at the first edge of a random
+start; that check now starts at the second edge in reset, and it was not run
+again under Verilator.
 
 =======  =====================  ===================  ============
 Build    Lines                  Branches             Cover points
 =======  =====================  ===================  ============
-default  1291 of 1291 (100.0%)  595 of 600 (99.2%)   61 of 61
-min      1083 of 1084 (99.9%)   482 of 500 (96.4%)   55 of 61
+default  1329 of 1329 (100.0%)  619 of 624 (99.2%)   68 of 68
+min      1121 of 1122 (99.9%)   502 of 524 (95.8%)   62 of 68
 =======  =====================  ===================  ============
 
 The six points that the min build misses are the coherent bins and the

@@ -113,7 +113,7 @@ unless stated.
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
 | Row hits against greedy FR-FCFS | at least 90% | 92.5% (both builds) | `make test TEST=row_hits` |
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.990 lines per cycle | `make unit` |
-| Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 61 of 61 cover points; min: 99.9%, 96.4%, 55 of 61 (the 6 coherent points cannot occur) | `make coverage` |
+| Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 68 of 68 cover points; min: 99.9%, 95.8%, 62 of 68 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 36 mutants: 30 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+34 ps default, +94 ps min); the netlist before repair misses by 194.0 ps (default) and 218.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
