@@ -1501,8 +1501,8 @@ awareness and its hold limit gave the figures below. Every suite line passed
 under Verilator except those now listed above, the suite's known issue
 ``coh_starve`` seed 11, and ``random_start`` seed 2 of the min build, which
 tripped the check of ``be_set_idle`` in reset at the first edge of a random
-start; that check now starts at the second edge in reset, and it was not run
-again under Verilator.
+start; that check now starts at the second edge in reset, and the run passes
+under Verilator since.
 
 =======  =====================  ===================  ============
 Build    Lines                  Branches             Cover points
