@@ -223,6 +223,12 @@ three requests.
 Line requests of one burst are issued in order, one per cycle. The line
 address of a request is A[39:6] of its first beat.
 
+A port holds at most 64 read line requests from their split to the release of
+their data (the slots of its read order ring). Within that limit, read lines
+that wait for admission in one subchannel never hold back the port's read
+lines for the other subchannel. Per-ID order is kept by the ring whatever order
+the two subchannels admit the lines in.
+
 Read data
 ~~~~~~~~~
 
@@ -475,9 +481,10 @@ shared part, an AXI read of port p may take a line of the half when
 A line taken by an admission counts from the next cycle. Because a
 subchannel admits at most one request per cycle, a port never passes its cap
 or the shared part. A line is freed in the cycle in which the ROB hands it to
-the R buffer of its port, and an admission in that same cycle can already
-count it as free. The R buffer of a port holds 4 lines over both halves, and a line keeps
-its place there until its last R beat has been accepted.
+the R buffer of its port, and it counts as free for admission from the next
+cycle. The rule is therefore decided on counts registered at the start of the
+admission cycle. The R buffer of a port holds 4 lines over both halves, and a
+line keeps its place there until its last R beat has been accepted.
 
 The reset cap of every port is the number of AXI lines of a half (48, or 64
 in the min build). The rule never lets a port pass its reserve plus the
@@ -509,13 +516,46 @@ arbitrated by weighted round robin across ports, and a port alternates between
 its read and write heads. A head that cannot be admitted (class, ROB line rule, bank cap, no
 free entry) does not take the slot from one that can.
 
+A head is ready when it passes every check of admission: a free entry, the
+class rule, the ROB line rule, the bank cap, the token bucket and the weighted
+share below. A full bank hands its last place to the ports in turn. The last
+place of a bank is the place taken while the bank holds exactly
+``bank_queue_max`` - 1 AXI entries. Each bank keeps a last-served port, the AXI
+port whose request most recently took its last place (port 2 after reset, so
+the first turn goes to port 0). In a cycle in which ready heads of two or more
+ports target the last place of a bank, only the heads of the first of those
+ports after the last-served port, in the order 0, 1, 2 and round again, stay
+ready for that cycle. With two or more places left no head is held, and a
+place taken then does not change the last-served port. The rule has two
+consequences:
+
+* While k ports keep ready heads for a bank, each of them takes its last
+  place at least once in every k times the place is taken.
+* A place is never left for a head that another check refuses, because only
+  ready heads take part in the turn.
+
+The weighted share is decided before the turn, so the turn only orders the
+ports that the share allows. With weights 3:1, for example, the heavier port
+still takes three places in four while both stay under their shares.
+
+This bounds the admission of an AXI head H whose bank serves AXI requests
+only. Let k be the number of ports, H's own included, that keep ready heads
+for the bank, and let H stay ready in every cycle in which the bank has a
+place. Before H is admitted, its bank's last place is taken at most k - 1 times
+by other ports. In the cycles in which two or more places are left, the
+weighted round robin grants H's port at least once in each round of the other
+ports' weights (a weight of 0 counts as 1), and the port alternates its read
+and write heads, so H is admitted within two such rounds. How long a place
+takes to free depends on the scheduler (Scheduling).
+
 With QoS, each AXI port has one share account for both subchannels, filled in
 proportion to its weight. A port that has used its share is held back while a
 port of higher weight has a request waiting and is still under its own share,
 even if an admission slot then stays empty. A port has a request waiting only
 while one of its heads could be admitted now but for the share. A head refused
 by the class rule, the ROB line rule, the bank cap or an empty token bucket,
-or one that finds no free entry or ROB line, does not count. With equal
+or one that finds no free entry or ROB line, does not count, and a head held
+only by the turn at a bank's last place does count. With equal
 weights no port is ever held. Each port also has a token bucket (rate in 1/256 line per cycle and a
 burst size, rate 0 turns it off), and a port whose bucket is empty is not
 admitted. Every pool entry has a latency timer on a prescaled tick, and an
@@ -915,6 +955,18 @@ is sent. The bound is:
 
 This holds however much read data is waiting, so a stream of ReadData on every
 cycle slows acknowledgements to one in 11 cycles at worst and never stops them.
+
+Coherent read data is sent in the order in which it reaches the ROB, whatever
+its subchannel, and lines that reach the ROB in one cycle go in subchannel
+order. A line reaches the ROB in the cycle of its back-end return on
+``be_ret``, or, for a forwarded read, in the cycle the forward buffer writes
+it, which the ports do not show. At most
+32 coherent reads are outstanding, so at most 31 lines are ahead of any line,
+and the only cycles in which no line is sent while lines wait are the cycles
+held back for a WriteAck, at most one in every 9. The bound is:
+
+- A coherent read whose line reaches the ROB in cycle t has its ReadData on
+  ``coh_rsp`` in one of the cycles t + 1 to t + 40.
 
 A credit returns to the home node when the last resource of its request is
 freed: for a write once it has been dispatched (or merged) and its WriteAck has
