@@ -224,7 +224,9 @@ Line requests of one burst are issued in order, one per cycle. The line
 address of a request is A[39:6] of its first beat.
 
 A port holds at most 64 read line requests from their split to the release of
-their data (the slots of its read order ring). Within that limit, read lines
+their data (the slots of its read order ring). A slot is free again in the
+cycle after its own line is released, whatever older lines still wait. Within
+that limit, read lines
 that wait for admission in one subchannel never hold back the port's read
 lines for the other subchannel. Per-ID order is kept by the ring whatever order
 the two subchannels admit the lines in.
@@ -369,7 +371,9 @@ Where requests meet
    * - Case
      - Outcome
    * - Two ports write one line in the same cycle
-     - Admission takes them in consecutive cycles in arbitration order. The
+     - Admission takes them in arbitration order, the second as soon as its
+       checks allow (the next cycle, unless the first took its bank's last
+       place). The
        order is free; the admit events show it, and the line then holds, per
        byte, the data of the one admitted later where it wrote the byte
    * - A read and a write of one line, different ports
@@ -488,7 +492,7 @@ line keeps its place there until its last R beat has been accepted.
 
 The reset cap of every port is the number of AXI lines of a half (48, or 64
 in the min build). The rule never lets a port pass its reserve plus the
-shared part, which is at most that number, so whatever the reserves, the cap
+shared part, which is at most that number, so whatever legal reserves, the cap
 does not bind until you lower it.
 
 A checker cannot see the free, so it applies the rule to a lower bound of
@@ -502,7 +506,13 @@ AXI reads and AXI writes share one count per bank. An AXI request is not
 admitted while its bank already holds ``bank_queue_max`` (reset 3) AXI entries
 of the subchannel, reads and writes together. An entry is counted from its
 admission until the cycle after its command is sent, so a bank never holds
-more than ``bank_queue_max`` AXI entries. Every counted write has its data and
+more than ``bank_queue_max`` AXI entries. To the cycle, an AXI entry is
+counted in an admission cycle t when it was admitted before t and its pick
+event (the cycle its command is on ``be_cmd``) is in t or later. A merged write
+takes no entry and is not counted. A forwarded read is counted like any other
+read until its pick event, although it sends no command. The cap applies to
+every AXI head before its lookup, so a write that would merge and a read that
+would be forwarded wait for a place like any other. Every counted write has its data and
 can be picked, so the count never keeps the reads that a copy engine waits on
 out of their bank. The AXI work ahead of a coherent request in one bank is at
 most ``bank_queue_max`` entries.
@@ -516,37 +526,45 @@ arbitrated by weighted round robin across ports, and a port alternates between
 its read and write heads. A head that cannot be admitted (class, ROB line rule, bank cap, no
 free entry) does not take the slot from one that can.
 
-A head is ready when it passes every check of admission: a free entry, the
+A head is eligible when it passes every check of admission: a free entry, the
 class rule, the ROB line rule, the bank cap, the token bucket and the weighted
 share below. A full bank hands its last place to the ports in turn. The last
 place of a bank is the place taken while the bank holds exactly
-``bank_queue_max`` - 1 AXI entries. Each bank keeps a last-served port, the AXI
-port whose request most recently took its last place (port 2 after reset, so
-the first turn goes to port 0). In a cycle in which ready heads of two or more
-ports target the last place of a bank, only the heads of the first of those
-ports after the last-served port, in the order 0, 1, 2 and round again, stay
-ready for that cycle. With two or more places left no head is held, and a
-place taken then does not change the last-served port. The rule has two
-consequences:
+``bank_queue_max`` - 1 AXI entries (counted as above). Each bank keeps a
+last-served port, the AXI port whose head most recently took its last place,
+whether that head took an entry, merged or was forwarded (port 2 after reset,
+so the first turn goes to port 0). In a cycle in which eligible heads of two
+or more ports target the last place of a bank, only the heads of the first of
+those ports after the last-served port, in the order 0, 1, 2 and round again,
+may be admitted in that cycle. The other ports' heads for that bank are held
+by the turn. With two or more places left no head is held, and a place taken
+then does not change the last-served port. The rule has two consequences:
 
-* While k ports keep ready heads for a bank, each of them takes its last
+* While k ports keep eligible heads for a bank, each of them takes its last
   place at least once in every k times the place is taken.
 * A place is never left for a head that another check refuses, because only
-  ready heads take part in the turn.
+  eligible heads take part in the turn.
 
 The weighted share is decided before the turn, so the turn only orders the
 ports that the share allows. With weights 3:1, for example, the heavier port
 still takes three places in four while both stay under their shares.
 
 This bounds the admission of an AXI head H whose bank serves AXI requests
-only. Let k be the number of ports, H's own included, that keep ready heads
-for the bank, and let H stay ready in every cycle in which the bank has a
-place. Before H is admitted, its bank's last place is taken at most k - 1 times
-by other ports. In the cycles in which two or more places are left, the
-weighted round robin grants H's port at least once in each round of the other
-ports' weights (a weight of 0 counts as 1), and the port alternates its read
-and write heads, so H is admitted within two such rounds. How long a place
-takes to free depends on the scheduler (Scheduling).
+only. Let k be the number of ports, H's own included, that keep eligible heads
+for the bank, and let H stay eligible in every cycle in which the bank has a
+place. A port spends its turn on the head that its alternation of read and
+write chooses, so H can need two turns of its port. Before H is admitted, its
+bank's last place is therefore taken at most 2(k - 1) times by other ports and
+once by the other head of H's port. In the cycles in which two or more places
+are left, the weighted round robin grants H's port at least once in each round
+of the other ports' weights (a weight of 0 counts as 1), so H is admitted
+within two such rounds. How long a place takes to free depends on the
+scheduler (Scheduling).
+
+A checker of the turn cannot see when a port's ROB line is freed (above), so
+it may report a head that was passed over only when that head surely passed
+the ROB line rule, judged on every line of its port whose last R beat has not
+been accepted. It must not report the other cases as errors.
 
 With QoS, each AXI port has one share account for both subchannels, filled in
 proportion to its weight. A port that has used its share is held back while a
@@ -944,9 +962,11 @@ access.
 Read data goes ahead of the other responses, and error answers to reads go
 ahead of acknowledgements. The WriteAcks of the two subchannels and the
 WriteAcks with the error flag take turns, each group in its own arrival order.
-To bound the wait of a WriteAck, one that has waited 8 cycles goes ahead of
-read data: the block holds back the ReadData stream for one cycle and sends the
-WriteAck. A WriteAck is owed from the cycle of its write's admit event (or, for
+To bound the wait of a WriteAck, one timer counts the cycles in which WriteAcks
+are owed and none is sent. When it reaches 8, the block holds back the
+ReadData stream for one cycle and sends a WriteAck, and the timer starts again
+from 0. So at most one cycle in every 9 is held back, however many WriteAcks
+are owed. A WriteAck is owed from the cycle of its write's admit event (or, for
 a write beyond capacity, from the cycle after the request arrives) until it
 is sent. The bound is:
 
@@ -960,13 +980,19 @@ Coherent read data is sent in the order in which it reaches the ROB, whatever
 its subchannel, and lines that reach the ROB in one cycle go in subchannel
 order. A line reaches the ROB in the cycle of its back-end return on
 ``be_ret``, or, for a forwarded read, in the cycle the forward buffer writes
-it, which the ports do not show. At most
-32 coherent reads are outstanding, so at most 31 lines are ahead of any line,
-and the only cycles in which no line is sent while lines wait are the cycles
-held back for a WriteAck, at most one in every 9. The bound is:
+it. A ROB bank takes one line per cycle, a return ahead of a forwarded line,
+so two lines of one subchannel never reach the ROB in one cycle. At most 32
+coherent reads are outstanding, so at most 31 lines are ahead of any line, and
+the only cycles in which no line is sent while lines wait are the cycles held
+back for a WriteAck, at most one in every 9. The bound is:
 
 - A coherent read whose line reaches the ROB in cycle t has its ReadData on
   ``coh_rsp`` in one of the cycles t + 1 to t + 40.
+
+The cycle in which a forwarded line reaches the ROB is shown by no port, and
+its wait for the bank has no bound of its own, because returns go first. A
+checker therefore applies the order and the bound to lines with a back-end
+return only. A forwarded line can go ahead of them, and counts among the 31.
 
 A credit returns to the home node when the last resource of its request is
 freed: for a write once it has been dispatched (or merged) and its WriteAck has
