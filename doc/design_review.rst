@@ -683,3 +683,102 @@ in the specification, and the fixes are in the RTL and the bench.
      - The text names the one AND and OR in front of the hold flop and writes
        the formula with brackets.
      - Not a test; the path is in the unit's synthesis timing
+
+Review of the port read path, the ROB line rule, turns at a full bank and the coherent release
+---------------------------------------------------------------------------------------------
+
+One reviewer with no part in the change read the requirements and the
+changed interface specification and worked cases through four rules: the read
+lines a port passes, the ROB line rule on registered counts, the turn at a full
+bank's last place and the release order of coherent read data. The first row
+comes from the review of the plan, before the rules were written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Ports 0 and 1, weighted 3:1, both keep reads of one full bank queued.
+       A turn of one admission in every k would force 50/50 against the
+       share's 75/25, and a head refused by its bucket or the ROB line rule
+       would leave the place empty.
+     - major
+     - Only eligible heads, which pass every other check, take part in the
+       turn, and the share is decided before it.
+     - ``bank_share`` (equal weights and 3:1)
+   * - A port spends its turn on the head its read and write alternation
+       chooses. With port 0 holding a read, a younger read H and a write for
+       the bank, port 1 takes the last place twice before H, against the
+       stated bound of k - 1.
+     - major
+     - The bound is 2(k - 1) takings by other ports and one by the other head
+       of H's port.
+     - ``bank_turn`` (second phase)
+   * - The turn made a passed-over head "not ready", so the consequences and
+       the bound, stated on ready heads, never applied to a head that waits
+       for its turn.
+     - minor
+     - Heads that pass every check are eligible. The turn, both consequences
+       and the bound are stated on eligible heads.
+     - ``bank_turn`` (first phase)
+   * - The text did not say whether a write that merges at the last place
+       moves the last-served port, whether the cap refuses a read that would
+       be forwarded, or when a forwarded read, which sends no command, stops
+       counting.
+     - major
+     - The cap and the turn apply to every head before its lookup. A merge at
+       the last place moves the last-served port and takes no entry. A
+       forwarded read counts until its pick event.
+     - ``bank_turn`` (third phase)
+   * - The bank count was not defined to the cycle, and the turn needs it
+       exactly.
+     - minor
+     - An AXI entry counts in admission cycle t when it was admitted before t
+       and its pick event is in t or later.
+     - ``bank_turn`` (fifth phase, heads presented around a free)
+   * - A checker cannot see a port's ROB line free, so it cannot always tell
+       whether a passed-over head was eligible.
+     - minor
+     - A checker reports a passed-over head only when it surely passed the
+       ROB line rule on every line whose last R beat is not accepted.
+     - ``bank_turn``, ``bank_share``
+   * - An ID A read waits in a held bank while 63 ID B reads of the other
+       subchannel are released. A ring whose slots free only at its head
+       would still hold the 64th ID B read back.
+     - major
+     - The ring frees each slot in the cycle after its own line's release,
+       whatever older lines wait, and the text says so.
+     - ``ring_window``
+   * - With ROB reserves of 0, two ports whose younger same-ID lines fill the
+       shared part of the other half hang, because each port's oldest line
+       finds the shared part full.
+     - none
+     - No change. The register map refuses a ROB reserve below 1, and with
+       one reserved line a port's oldest line always passes. The text now
+       says "legal reserves".
+     - ``csr_refuse``, ``rob_reserve_one``
+   * - Read as one timer per WriteAck, the hold let two WriteAcks admitted in
+       one cycle hold ReadData in two cycles in a row, and 16 writes held it
+       for 16 cycles, so a line missed the 40-cycle bound.
+     - major
+     - One timer counts the cycles with WriteAcks owed and none sent, and
+       restarts after each send, so at most one cycle in 9 is held back. The
+       bound then gives t + 36, within t + 40.
+     - ``coh_rsp_mix``
+   * - The cycle a forwarded coherent line reaches the ROB is shown by no port
+       and its wait for the bank has no bound, so its order and its bound
+       could not be checked.
+     - major
+     - A bank takes one line per cycle, a return first. The order and the
+       bound are checked on lines with a back-end return, and a forwarded
+       line can go ahead of them.
+     - The reference model's release check in every test
+   * - The ordering table said that two writes of one line in one cycle are
+       admitted in consecutive cycles, which the cap and the turn make false
+       at the last place.
+     - minor
+     - The second is admitted as soon as its checks allow.
+     - ``bank_turn`` (fourth phase)
