@@ -685,7 +685,7 @@ in the specification, and the fixes are in the RTL and the bench.
      - Not a test; the path is in the unit's synthesis timing
 
 Review of the port read path, the ROB line rule, turns at a full bank and the coherent release
----------------------------------------------------------------------------------------------
+----------------------------------------------------------------------------------------------
 
 One reviewer with no part in the change read the requirements and the
 changed interface specification and worked cases through four rules: the read
