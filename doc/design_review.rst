@@ -769,12 +769,13 @@ comes from the review of the plan, before the rules were written.
        bound then gives t + 36, within t + 40.
      - ``coh_rsp_mix``
    * - The cycle a forwarded coherent line reaches the ROB is shown by no port
-       and its wait for the bank has no bound, so its order and its bound
-       could not be checked.
+       and its wait for the bank had no bound, because returns go first, so
+       its order and its bound could not be checked.
      - major
-     - A bank takes one line per cycle, a return first. The order and the
-       bound are checked on lines with a back-end return, and a forwarded
-       line can go ahead of them.
+     - A forwarded coherent line is released from the forward buffer and
+       joins the arrival order when it enters the buffer, so it no longer
+       waits for the bank. The order within a cycle is stated, and the order
+       and the bound are checked on lines with a back-end return.
      - The reference model's release check in every test
    * - The ordering table said that two writes of one line in one cycle are
        admitted in consecutive cycles, which the cap and the turn make false

@@ -979,9 +979,10 @@ cycle slows acknowledgements to one in 11 cycles at worst and never stops them.
 Coherent read data is sent in the order in which it reaches the ROB, whatever
 its subchannel, and lines that reach the ROB in one cycle go in subchannel
 order. A line reaches the ROB in the cycle of its back-end return on
-``be_ret``, or, for a forwarded read, in the cycle the forward buffer writes
-it. A ROB bank takes one line per cycle, a return ahead of a forwarded line,
-so two lines of one subchannel never reach the ROB in one cycle. At most 32
+``be_ret``, or, for a forwarded read, in the cycle its data enters the forward
+buffer from the write buffer. Lines that reach the ROB in one cycle go in the
+order subchannel 0's return, subchannel 0's forwarded line, subchannel 1's
+return, subchannel 1's forwarded line. At most 32
 coherent reads are outstanding, so at most 31 lines are ahead of any line, and
 the only cycles in which no line is sent while lines wait are the cycles held
 back for a WriteAck, at most one in every 9. The bound is:
@@ -989,10 +990,9 @@ back for a WriteAck, at most one in every 9. The bound is:
 - A coherent read whose line reaches the ROB in cycle t has its ReadData on
   ``coh_rsp`` in one of the cycles t + 1 to t + 40.
 
-The cycle in which a forwarded line reaches the ROB is shown by no port, and
-its wait for the bank has no bound of its own, because returns go first. A
-checker therefore applies the order and the bound to lines with a back-end
-return only. A forwarded line can go ahead of them, and counts among the 31.
+The cycle in which a forwarded line reaches the ROB is shown by no port, so a
+checker applies the order and the bound to lines with a back-end return only.
+A forwarded line can go ahead of them, and counts among the 31.
 
 A credit returns to the home node when the last resource of its request is
 freed: for a write once it has been dispatched (or merged) and its WriteAck has
