@@ -247,7 +247,7 @@ could close into a deadlock. They stay live because of these rules:
   needs nothing from the port's W channel.
 * The class allowance and the ROB line rule never count fewer entries or
   lines than are in use. The allowance counts a freed entry two cycles after
-  the free, and the ROB line rule counts a freed line in the cycle of the
+  the free, and the ROB line rule counts a freed line in the cycle after the
   free. A lag only delays an admission, because the counts catch up with
   every free whatever else happens.
 
@@ -261,7 +261,7 @@ that is not yet admitted, and let b be its half. Every line that p holds in b
 was admitted before X and is older, so every line it waits for is older than
 X and already admitted. The back end returns each of them and the master
 takes R, so they are all released and p comes to hold no line in b. From the
-cycle in which the last of them is freed, the rule counts no line of p in b, so
+cycle after the last of them is freed, the rule counts no line of p in b, so
 p is below its reserve and its cap and has room. The rule bounds the counts
 of the other ports, which are never below their lines in use, by their
 reserves plus the shared part. That leaves at least ``rob_reserve[p]`` lines
