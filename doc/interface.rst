@@ -528,22 +528,31 @@ free entry) does not take the slot from one that can.
 
 A head is eligible when it passes every check of admission: a free entry, the
 class rule, the ROB line rule, the bank cap, the token bucket and the weighted
-share below. A full bank hands its last place to the ports in turn. The last
-place of a bank is the place taken while the bank holds exactly
-``bank_queue_max`` - 1 AXI entries (counted as above). Each bank keeps a
-last-served port, the AXI port whose head most recently took its last place,
-whether that head took an entry, merged or was forwarded (port 2 after reset,
-so the first turn goes to port 0). In a cycle in which eligible heads of two
-or more ports target the last place of a bank, only the heads of the first of
-those ports after the last-served port, in the order 0, 1, 2 and round again,
-may be admitted in that cycle. The other ports' heads for that bank are held
-by the turn. With two or more places left no head is held, and a place taken
-then does not change the last-served port. The rule has two consequences:
+share below. A full bank hands its last place to the ports in turn, in runs
+of up to 16 places per port. The last place of a bank is the place taken while
+the bank holds exactly ``bank_queue_max`` - 1 AXI entries (counted as above).
+Each bank keeps a last-served port, the AXI port whose head most recently took
+its last place, whether that head took an entry, merged or was forwarded, and
+a run, the number of times in a row that port has taken it. After reset the
+last-served port is port 2 and the run is 16, so the first turn goes to port 0.
+The port first in turn is the last-served port while its run is below 16, and
+otherwise the port after it. In a cycle in which eligible heads of two or more
+ports target the last place of a bank, only the heads of the first of those
+ports in turn, in the order 0, 1, 2 and round again from the port first in
+turn, may be admitted in that cycle. The other ports' heads for that bank are
+held by the turn. When the last-served port takes the place again its run
+grows by one, and when another port takes it that port becomes the
+last-served port with a run of 1. With two or more places left no head is
+held, and a place taken then changes neither the last-served port nor its
+run. The rule has two consequences:
 
 * While k ports keep eligible heads for a bank, each of them takes its last
-  place at least once in every k times the place is taken.
+  place at least once in every 16(k - 1) + 1 times the place is taken.
 * A place is never left for a head that another check refuses, because only
   eligible heads take part in the turn.
+
+The runs keep the row hits of sequential streams that meet in one bank. A
+turn of one place per port would cut them into alternate row misses.
 
 The weighted share is decided before the turn, so the turn only orders the
 ports that the share allows. With weights 3:1, for example, the heavier port
@@ -552,13 +561,12 @@ still takes three places in four while both stay under their shares.
 This bounds the admission of an AXI head H whose bank serves AXI requests
 only. Let k be the number of ports, H's own included, that keep eligible heads
 for the bank, and let H stay eligible in every cycle in which the bank has a
-place. A port spends its turn on the head that its alternation of read and
-write chooses, so H can need two turns of its port. Before H is admitted, its
-bank's last place is therefore taken at most 2(k - 1) times by other ports and
-once by the other head of H's port. In the cycles in which two or more places
-are left, the weighted round robin grants H's port at least once in each round
-of the other ports' weights (a weight of 0 counts as 1), so H is admitted
-within two such rounds. How long a place takes to free depends on the
+place. Before H is admitted, its bank's last place is taken at most 16(k - 1)
+times by other ports, and H is admitted within the first run of its own port,
+which alternates its read and write heads. In the cycles in which two or more
+places are left, the weighted round robin grants H's port at least once in
+each round of the other ports' weights (a weight of 0 counts as 1), so H is
+admitted within two such rounds. How long a place takes to free depends on the
 scheduler (Scheduling).
 
 A checker of the turn cannot see when a port's ROB line is freed (above), so
