@@ -533,10 +533,10 @@ of up to 16 places per port. The last place of a bank is the place taken while
 the bank holds exactly ``bank_queue_max`` - 1 AXI entries (counted as above).
 Each bank keeps a last-served port, the AXI port whose head most recently took
 its last place, whether that head took an entry, merged or was forwarded, and
-a run, the number of times in a row that port has taken it. After reset the
-last-served port is port 2 and the run is 16, so the first turn goes to port 0.
-The port first in turn is the last-served port while its run is below 16, and
-otherwise the port after it. In a cycle in which eligible heads of two or more
+a run, the number of times in a row that port has taken it. The port first in
+turn is the last-served port while its run is below 16, and otherwise the port
+after it. After reset, until a port first takes the bank's last place, port 0
+is first in turn. In a cycle in which eligible heads of two or more
 ports target the last place of a bank, only the heads of the first of those
 ports in turn, in the order 0, 1, 2 and round again from the port first in
 turn, may be admitted in that cycle. The other ports' heads for that bank are
