@@ -714,8 +714,9 @@ comes from the review of the plan, before the rules were written.
        the bank, port 1 takes the last place twice before H, against the
        stated bound of k - 1.
      - major
-     - The bound is 2(k - 1) takings by other ports and one by the other head
-       of H's port.
+     - The bound counts takings by other ports, now 16(k - 1) with runs, and
+       H is admitted within its own port's first run, which alternates the
+       port's read and write heads.
      - ``bank_turn`` (second phase)
    * - The turn made a passed-over head "not ready", so the consequences and
        the bound, stated on ready heads, never applied to a head that waits
@@ -777,6 +778,15 @@ comes from the review of the plan, before the rules were written.
        waits for the bank. The order within a cycle is stated, and the order
        and the bound are checked on lines with a back-end return.
      - The reference model's release check in every test
+   * - A turn of one place per port kept three sequential streams that meet
+       in every bank in step, so each bank's three places held three rows and
+       ``row_hits`` fell from 92.5% to 84.8% of the greedy FR-FCFS count,
+       below the requirements' 90%. Found by the suite, not by the reviewer.
+     - major
+     - A port takes the last place up to 16 times in a row before the turn
+       moves on (96.2%). The consequence becomes once in every 16(k - 1) + 1
+       takings.
+     - ``row_hits``, ``bank_turn``, ``bank_share``
    * - The ordering table said that two writes of one line in one cycle are
        admitted in consecutive cycles, which the cap and the turn make false
        at the last place.
