@@ -793,3 +793,42 @@ comes from the review of the plan, before the rules were written.
      - minor
      - The second is admitted as soon as its checks allow.
      - ``bank_turn`` (fourth phase)
+
+A second reviewer read the runs of up to 16 places that replaced the turn of
+one place per port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 30 20
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Ports weighted 3:1 stream to one full bank. While both are under their
+       shares the runs give 16 places each, not the "three in four" that the
+       text promised.
+     - minor
+     - The text says that the runs alternate and that the shares set the
+       ratio over many places, as measured.
+     - ``bank_share`` (weights 3:1)
+   * - Two ports write one line in one cycle with two places left, while the
+       first port's run continues. The second write waits for the run, which
+       the ordering table did not allow.
+     - minor
+     - The table says the second write is admitted in the next cycle unless
+       the turn holds it.
+     - ``bank_turn`` (fourth phase)
+   * - The bound named no count for H's own port, and k was defined on ports
+       that keep heads the whole time, so a port whose head appears late
+       broke the count.
+     - minor
+     - k counts every port with an eligible head in some cycle while H waits,
+       and H's own port takes the place at most twice before H.
+     - ``bank_turn`` (second phase)
+   * - The state of a bank before its first last place was not defined, and
+       two readings gave different winners.
+     - minor
+     - A bank starts with no last-served port and port 0 first in turn. The
+       first port to take the last place starts a run of 1.
+     - ``bank_turn`` (first phase)

@@ -372,8 +372,8 @@ Where requests meet
      - Outcome
    * - Two ports write one line in the same cycle
      - Admission takes them in arbitration order, the second as soon as its
-       checks allow (the next cycle, unless the first took its bank's last
-       place). The
+       checks allow (the next cycle, unless the turn at its bank's last place
+       holds it, Admission, Arbitration). The
        order is free; the admit events show it, and the line then holds, per
        byte, the data of the one admitted later where it wrote the byte
    * - A read and a write of one line, different ports
@@ -535,8 +535,9 @@ Each bank keeps a last-served port, the AXI port whose head most recently took
 its last place, whether that head took an entry, merged or was forwarded, and
 a run, the number of times in a row that port has taken it. The port first in
 turn is the last-served port while its run is below 16, and otherwise the port
-after it. After reset, until a port first takes the bank's last place, port 0
-is first in turn. In a cycle in which eligible heads of two or more
+after it. After reset a bank has no last-served port and port 0 is first in
+turn, and the first port that takes the last place becomes the last-served
+port with a run of 1. In a cycle in which eligible heads of two or more
 ports target the last place of a bank, only the heads of the first of those
 ports in turn, in the order 0, 1, 2 and round again from the port first in
 turn, may be admitted in that cycle. The other ports' heads for that bank are
@@ -555,15 +556,17 @@ The runs keep the row hits of sequential streams that meet in one bank. A
 turn of one place per port would cut them into alternate row misses.
 
 The weighted share is decided before the turn, so the turn only orders the
-ports that the share allows. With weights 3:1, for example, the heavier port
-still takes three places in four while both stay under their shares.
+ports that the share allows. While both ports are under their shares the runs
+alternate, and a port that has used its share is held back while a port of
+higher weight waits, so over many places the shares set the ratio
+(``bank_share`` measures it).
 
 This bounds the admission of an AXI head H whose bank serves AXI requests
-only. Let k be the number of ports, H's own included, that keep eligible heads
-for the bank, and let H stay eligible in every cycle in which the bank has a
-place. Before H is admitted, its bank's last place is taken at most 16(k - 1)
-times by other ports, and H is admitted within the first run of its own port,
-which alternates its read and write heads. In the cycles in which two or more
+only. Let k be the number of ports, H's own included, that have an eligible
+head for the bank in some cycle while H waits, and let H stay eligible in
+every cycle in which the bank has a place. Before H is admitted, its bank's
+last place is taken at most 16(k - 1) times by other ports and at most twice
+by the other head of H's port. In the cycles in which two or more
 places are left, the weighted round robin grants H's port at least once in
 each round of the other ports' weights (a weight of 0 counts as 1), so H is
 admitted within two such rounds. How long a place takes to free depends on the
