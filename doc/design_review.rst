@@ -807,10 +807,12 @@ one place per port.
      - Test or run
    * - Ports weighted 3:1 stream to one full bank. While both are under their
        shares the runs give 16 places each, not the "three in four" that the
-       text promised.
-     - minor
-     - The text says that the runs alternate and that the shares set the
-       ratio over many places, as measured.
+       text promised. The test then measured 50/50: a port that waits for
+       the other's run stops counting for the share after 15 cycles, so the
+       share never holds the lighter port there.
+     - major
+     - A port's run is 16 places per unit of its weight, so runs of 48 and
+       16 give three places in four, and the bounds use the weights.
      - ``bank_share`` (weights 3:1)
    * - Two ports write one line in one cycle with two places left, while the
        first port's run continues. The second write waits for the run, which

@@ -529,26 +529,29 @@ free entry) does not take the slot from one that can.
 A head is eligible when it passes every check of admission: a free entry, the
 class rule, the ROB line rule, the bank cap, the token bucket and the weighted
 share below. A full bank hands its last place to the ports in turn, in runs
-of up to 16 places per port. The last place of a bank is the place taken while
+of up to 16 places per unit of the port's weight (``ADM_WEIGHT``, a weight of 0
+counting as 1), so 16 places at the reset weights. The last place of a bank is the place taken while
 the bank holds exactly ``bank_queue_max`` - 1 AXI entries (counted as above).
 Each bank keeps a last-served port, the AXI port whose head most recently took
 its last place, whether that head took an entry, merged or was forwarded, and
 a run, the number of times in a row that port has taken it. The port first in
-turn is the last-served port while its run is below 16, and otherwise the port
-after it. After reset a bank has no last-served port and port 0 is first in
+turn is the last-served port while its run is below its limit (16 times its
+weight), and otherwise the port after it. After reset a bank has no last-served port and port 0 is first in
 turn, and the first port that takes the last place becomes the last-served
 port with a run of 1. In a cycle in which eligible heads of two or more
 ports target the last place of a bank, only the heads of the first of those
 ports in turn, in the order 0, 1, 2 and round again from the port first in
 turn, may be admitted in that cycle. The other ports' heads for that bank are
 held by the turn. When the last-served port takes the place again its run
-grows by one, and when another port takes it that port becomes the
+grows by one, up to its limit, and when another port takes it that port becomes the
 last-served port with a run of 1. With two or more places left no head is
 held, and a place taken then changes neither the last-served port nor its
 run. The rule has two consequences:
 
 * While k ports keep eligible heads for a bank, each of them takes its last
-  place at least once in every 16(k - 1) + 1 times the place is taken.
+  place at least once in every 16 W + 1 times the place is taken, where W is
+  the sum of the other k - 1 ports' weights (16(k - 1) + 1 at the reset
+  weights).
 * A place is never left for a head that another check refuses, because only
   eligible heads take part in the turn.
 
@@ -556,17 +559,16 @@ The runs keep the row hits of sequential streams that meet in one bank. A
 turn of one place per port would cut them into alternate row misses.
 
 The weighted share is decided before the turn, so the turn only orders the
-ports that the share allows. While both ports are under their shares the runs
-alternate, and a port that has used its share is held back while a port of
-higher weight waits, so over many places the shares set the ratio
-(``bank_share`` measures it).
+ports that the share allows. Because the runs follow the weights, two ports
+weighted 3:1 that both stay eligible take a full bank's last place in runs of
+48 and 16, three places in four (``bank_share`` measures it).
 
 This bounds the admission of an AXI head H whose bank serves AXI requests
 only. Let k be the number of ports, H's own included, that have an eligible
 head for the bank in some cycle while H waits, and let H stay eligible in
 every cycle in which the bank has a place. Before H is admitted, its bank's
-last place is taken at most 16(k - 1) times by other ports and at most twice
-by the other head of H's port. In the cycles in which two or more
+last place is taken at most 16 W times by other ports, with W the sum of their
+weights, and at most twice by the other head of H's port. In the cycles in which two or more
 places are left, the weighted round robin grants H's port at least once in
 each round of the other ports' weights (a weight of 0 counts as 1), so H is
 admitted within two such rounds. How long a place takes to free depends on the
