@@ -976,9 +976,9 @@ Read data goes ahead of the other responses, and error answers to reads go
 ahead of acknowledgements. The WriteAcks of the two subchannels and the
 WriteAcks with the error flag take turns, each group in its own arrival order.
 To bound the wait of a WriteAck, one timer counts the cycles in which WriteAcks
-are owed and none is sent. When it reaches 8, the block holds back the
-ReadData stream for one cycle and sends a WriteAck, and the timer starts again
-from 0. So at most one cycle in every 9 is held back, however many WriteAcks
+are owed and none is sent, and starts again from 0 whenever a WriteAck is sent
+or none is owed. When it reaches 8, the block holds back the ReadData stream
+for one cycle and sends a WriteAck. So at most one cycle in every 9 is held back, however many WriteAcks
 are owed. A WriteAck is owed from the cycle of its write's admit event (or, for
 a write beyond capacity, from the cycle after the request arrives) until it
 is sent. The bound is:
