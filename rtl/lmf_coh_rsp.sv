@@ -321,6 +321,11 @@ module lmf_coh_rsp
   assert property (@(posedge clk) disable iff (!rst_n) line_hold |=> !line_valid)
   else $error("lmf_coh_rsp: ROB sent a line while held");
 
+  a_line_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid |=> coh_rsp_valid && coh_rsp.op == CohReadData)
+  else $error("lmf_coh_rsp: ROB line not sent in the next cycle");
+
   a_urgent_ack_sent :
   assert property (@(posedge clk) disable iff (!rst_n) ack_urgent && !line_valid |-> send_ack)
   else $error("lmf_coh_rsp: urgent acknowledgement not sent");

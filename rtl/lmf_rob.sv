@@ -58,8 +58,32 @@ module lmf_rob
 
   localparam int unsigned NumCopies = 2;
   localparam int unsigned SubchIndex = RobTagWidth - 1;
+  localparam int unsigned CohLines = NumSubch * int'(Cfg.coh_credits);
+  localparam int unsigned CohIndexWidth = (CohLines > 1) ? $clog2(CohLines) : 1;
+  localparam int unsigned CohCountWidth = $clog2(CohLines + 1);
+  localparam int unsigned FwdLines = int'(Cfg.fwd_buffer_lines);
+  localparam int unsigned FwdIndexWidth = (FwdLines > 1) ? $clog2(FwdLines) : 1;
+  localparam int unsigned CohSources = 2 * NumSubch;
+
+  // The response port holds the coherent release for one cycle at most once
+  // in CohHoldSpacing cycles. A coherent line is released within CohWaitLimit
+  // cycles of its data's arrival, behind at most CohLines - 1 older lines and
+  // the holds.
+  localparam int unsigned CohHoldSpacing = 10;
+  localparam int unsigned CohWaitLimit =
+      CohLines + (CohLines + CohHoldSpacing - 2) / (CohHoldSpacing - 1);
 
   typedef logic [PortWidth-1:0] port_index_t;
+  typedef logic [CohIndexWidth-1:0] coh_index_t;
+  typedef logic [CohCountWidth-1:0] coh_count_t;
+  typedef logic [FwdIndexWidth-1:0] fwd_index_t;
+
+  // A coherent line waits in its bank or, when forwarded, in the forward buffer
+  typedef struct packed {
+    rob_tag_t   tag;
+    logic       forwarded;
+    fwd_index_t fwd_index;
+  } coh_entry_t;
 
   // Line table
   logic          [   NumSubch-1:0][  RobBankLines-1:0] line_busy;
@@ -77,6 +101,7 @@ module lmf_rob
   logic          [   NumSubch-1:0]                     write_valid;
   logic          [   NumSubch-1:0]                     write_from_return;
   rob_line_t     [   NumSubch-1:0]                     write_line;
+  rob_tag_t      [   NumSubch-1:0]                     write_tag;
   logic          [   NumSubch-1:0]                     write_error;
   rob_tag_t      [   NumSubch-1:0]                     return_tag;
   logic          [   NumSubch-1:0]                     fwd_write;
@@ -100,14 +125,24 @@ module lmf_rob
   logic          [NumAxiPorts-1:0]                     release_grant;
   logic          [NumAxiPorts-1:0]                     release_copy;
 
-  // Coherent release
-  logic          [   NumSubch-1:0][  RobBankLines-1:0] coh_ready;
-  logic          [   NumSubch-1:0]                     coh_ready_any;
-  rob_line_t     [   NumSubch-1:0]                     coh_first;
-  logic                                                coh_prefer_bank1;
+  // Coherent release queue
+  logic          [   NumSubch-1:0]                     coh_fwd_push;
+  fwd_index_t    [   NumSubch-1:0]                     fwd_push_index;
+  logic          [ CohSources-1:0]                     coh_push;
+  coh_entry_t    [ CohSources-1:0]                     coh_push_entry;
+  coh_index_t    [ CohSources-1:0]                     coh_slot;
+  coh_count_t                                          coh_push_count;
+  coh_entry_t    [   CohLines-1:0]                     coh_queue;
+  coh_index_t                                          coh_head;
+  coh_index_t                                          coh_tail;
+  coh_count_t                                          coh_count;
+  coh_entry_t                                          coh_head_entry;
   logic                                                coh_request;
   logic                                                coh_bank;
+  rob_line_t                                           coh_line;
   logic                                                coh_grant;
+  logic          [   NumSubch-1:0]                     fwd_take;
+  line_data_t    [   NumSubch-1:0]                     fwd_read_data;
 
   // Bank reads
   logic          [   NumSubch-1:0][     NumCopies-1:0] read_valid;
@@ -123,6 +158,8 @@ module lmf_rob
   rob_line_out_t [NumAxiPorts-1:0]                     out_meta;
   logic                                                coh_out_valid;
   logic                                                coh_out_bank;
+  logic                                                coh_out_forwarded;
+  fwd_index_t                                          coh_out_fwd_index;
   logic          [CohTagWidth-1:0]                     coh_out_tag;
   logic                                                coh_out_error;
   logic          [   NumSubch-1:0][     NumCopies-1:0] free_pending;
@@ -163,6 +200,12 @@ module lmf_rob
         .fwd_valid        (fwd_valid[subch]),
         .fwd_line         (fwd_line[subch]),
         .fwd_data         (fwd_data[subch]),
+        .fwd_coh          (coh_fwd_push[subch]),
+        .fwd_take         (fwd_take[subch]),
+        .fwd_take_index   (coh_head_entry.fwd_index),
+        .fwd_read_index   (coh_out_fwd_index),
+        .fwd_push_index   (fwd_push_index[subch]),
+        .fwd_read_data    (fwd_read_data[subch]),
         .fwd_credit_return(fwd_credit_return[subch]),
         .fwd_empty        (fwd_empty[subch]),
         .write_valid      (write_valid[subch]),
@@ -175,8 +218,9 @@ module lmf_rob
         .read_data        (read_data[subch])
     );
 
-    assign write_error[subch] = write_from_return[subch] && be_ret[subch].error;
+    assign write_error[subch]   = write_from_return[subch] && be_ret[subch].error;
 
+    assign write_tag[subch]     = {subch[0], write_line[subch]};
     assign return_tag[subch]    = {subch[0], be_ret[subch].tag[RobLineWidth-1:0]};
     assign fwd_write_tag[subch] = {subch[0], fwd_write_line[subch]};
   end
@@ -221,22 +265,75 @@ module lmf_rob
     );
   end
 
-  // Pick a coherent line that has its data
+  // Queue coherent lines in the order their data arrives
+  function automatic coh_index_t coh_after(coh_index_t index, int unsigned step);
+    int unsigned position;
+    position = int'(index) + step;
+    if (position >= CohLines) begin
+      position = position - CohLines;
+    end
+    return coh_index_t'(position);
+  endfunction
+
+  // Take each bank's coherent return ahead of its coherent forward
   always_comb begin
+    int unsigned offset;
     for (int subch = 0; subch < NumSubch; subch++) begin
-      coh_ready[subch]     = line_busy[subch] & line_present[subch] & line_coh[subch];
-      coh_ready_any[subch] = |coh_ready[subch];
-      coh_first[subch]     = '0;
-      for (int line = RobBankLines - 1; line >= 0; line--) begin
-        if (coh_ready[subch][line]) begin
-          coh_first[subch] = rob_line_t'(line);
-        end
+      coh_fwd_push[subch] = fwd_valid[subch] && line_coh[subch][fwd_line[subch]];
+
+      coh_push[2*subch] = write_valid[subch] && line_coh[subch][write_line[subch]];
+      coh_push_entry[2*subch] = '0;
+      coh_push_entry[2*subch].tag = write_tag[subch];
+
+      coh_push[2*subch+1] = coh_fwd_push[subch];
+      coh_push_entry[2*subch+1].tag = {subch[0], fwd_line[subch]};
+      coh_push_entry[2*subch+1].forwarded = 1'b1;
+      coh_push_entry[2*subch+1].fwd_index = fwd_push_index[subch];
+    end
+    offset = 0;
+    for (int source = 0; source < CohSources; source++) begin
+      coh_slot[source] = coh_after(coh_tail, offset);
+      offset += int'(coh_push[source]);
+    end
+    coh_push_count = coh_count_t'(offset);
+  end
+
+  // Advance the head at a release and the tail past the arrivals
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coh_head  <= '0;
+      coh_tail  <= '0;
+      coh_count <= '0;
+    end else begin
+      if (coh_grant) begin
+        coh_head <= coh_after(coh_head, 1);
+      end
+      coh_tail  <= coh_after(coh_tail, int'(coh_push_count));
+      coh_count <= coh_count + coh_push_count - coh_count_t'(coh_grant);
+    end
+  end
+
+  // Store the arrivals
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < CohSources; source++) begin
+      if (coh_push[source]) begin
+        coh_queue[coh_slot[source]] <= coh_push_entry[source];
       end
     end
   end
 
-  assign coh_request = |coh_ready_any && !coh_line_hold;
-  assign coh_bank    = coh_ready_any[1] && (coh_prefer_bank1 || !coh_ready_any[0]);
+  // Release the oldest queued line unless the response port holds it back
+  assign coh_head_entry = coh_queue[coh_head];
+  assign coh_request    = coh_count != '0 && !coh_line_hold;
+  assign coh_bank       = coh_head_entry.tag[SubchIndex];
+  assign coh_line       = coh_head_entry.tag[RobLineWidth-1:0];
+
+  // Mark a forwarded line taken as it is released
+  always_comb begin
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      fwd_take[subch] = coh_grant && coh_head_entry.forwarded && coh_bank == subch[0];
+    end
+  end
 
   // Share the four read ports
   lmf_rob_arb u_arb (
@@ -258,7 +355,7 @@ module lmf_rob
     read_source = '0;
     if (coh_grant) begin
       read_valid[coh_bank][0]  = 1'b1;
-      read_line[coh_bank][0]   = coh_first[coh_bank];
+      read_line[coh_bank][0]   = coh_line;
       read_source[coh_bank][0] = SourceCoh;
     end
     for (int port = 0; port < NumAxiPorts; port++) begin
@@ -273,11 +370,10 @@ module lmf_rob
   // Track line state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_busy        <= '0;
-      line_present     <= '0;
-      line_coh         <= '0;
-      line_error       <= '0;
-      coh_prefer_bank1 <= 1'b0;
+      line_busy    <= '0;
+      line_present <= '0;
+      line_coh     <= '0;
+      line_error   <= '0;
     end else begin
       for (int subch = 0; subch < NumSubch; subch++) begin
         for (int copy = 0; copy < NumCopies; copy++) begin
@@ -290,14 +386,15 @@ module lmf_rob
           line_present[subch][write_line[subch]] <= 1'b1;
           line_error[subch][write_line[subch]]   <= write_error[subch];
         end
+        if (coh_fwd_push[subch]) begin
+          line_present[subch][fwd_line[subch]] <= 1'b1;
+          line_error[subch][fwd_line[subch]]   <= 1'b0;
+        end
         if (bind_axi[subch] || bind_coh[subch]) begin
           line_busy[subch][alloc[subch].rob_line]    <= 1'b1;
           line_present[subch][alloc[subch].rob_line] <= 1'b0;
           line_coh[subch][alloc[subch].rob_line]     <= bind_coh[subch];
         end
-      end
-      if (coh_grant) begin
-        coh_prefer_bank1 <= !coh_bank;
       end
     end
   end
@@ -337,8 +434,10 @@ module lmf_rob
       out_meta[port].data  <= '0;
     end
     coh_out_bank        <= coh_bank;
-    coh_out_tag         <= owner_tag[coh_bank][coh_first[coh_bank]];
-    coh_out_error       <= line_error[coh_bank][coh_first[coh_bank]];
+    coh_out_forwarded   <= coh_head_entry.forwarded;
+    coh_out_fwd_index   <= coh_head_entry.fwd_index;
+    coh_out_tag         <= owner_tag[coh_bank][coh_line];
+    coh_out_error       <= line_error[coh_bank][coh_line];
     free_pending_line   <= read_line;
     free_pending_source <= read_source;
   end
@@ -354,7 +453,8 @@ module lmf_rob
 
   assign coh_line_valid = coh_out_valid;
   assign coh_line_tag = coh_out_tag;
-  assign coh_line_data = read_data[coh_out_bank][0];
+  assign coh_line_data = coh_out_forwarded ? fwd_read_data[coh_out_bank] :
+      read_data[coh_out_bank][0];
   assign coh_line_error = coh_out_error;
 
   assign free_valid = free_pending;
@@ -417,6 +517,57 @@ module lmf_rob
         fill_hits
     ) == (line_coh[subch][write_line[subch]] ? 0 : 1));
   end
+
+  // Count the cycles each coherent line waits with its data, in its bank or
+  // in the forward buffer
+  logic        [NumSubch-1:0][RobBankLines-1:0] coh_waiting;
+  int unsigned                                  coh_wait    [NumSubch][RobBankLines];
+
+  assign coh_waiting = line_busy & line_present & line_coh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        for (int line = 0; line < RobBankLines; line++) begin
+          coh_wait[subch][line] <= 0;
+        end
+      end
+    end else begin
+      for (int subch = 0; subch < NumSubch; subch++) begin
+        for (int line = 0; line < RobBankLines; line++) begin
+          coh_wait[subch][line] <= coh_waiting[subch][line] ? coh_wait[subch][line] + 1 : 0;
+        end
+      end
+    end
+  end
+
+  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_coh_check
+    logic [RobBankLines-1:0] coh_held;
+
+    assign coh_held = line_busy[subch] & line_coh[subch];
+
+    coh_lines_within_credits :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        coh_held
+    ) <= int'(Cfg.coh_credits));
+
+    for (genvar line = 0; line < RobBankLines; line++) begin : g_line
+      coh_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          coh_waiting[subch][line] |-> coh_wait[subch][line] < CohWaitLimit);
+    end
+  end
+
+  coh_queue_holds_waiting_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(coh_count) == $countones(coh_waiting));
+
+  coh_head_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coh_count != '0 |-> coh_waiting[coh_bank][coh_line]);
+
+  coh_hold_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coh_line_hold |=> !coh_line_hold [* CohHoldSpacing - 1]);
 `endif
 
 endmodule
