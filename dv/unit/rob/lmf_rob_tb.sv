@@ -11,7 +11,11 @@ module lmf_rob_tb #(
   localparam int unsigned MeasureCycles = 20000;
   localparam int unsigned DrainLimit = 20000;
   localparam int unsigned CohLinesMax = 16;
-  localparam int unsigned CohWaitMax = 32;
+  localparam int unsigned CohHoldSpacing = 10;
+  localparam int unsigned CohQueued = NumSubch * CohLinesMax;
+  localparam int unsigned CohHolds = (CohQueued + CohHoldSpacing - 2) / (CohHoldSpacing - 1);
+  localparam int unsigned CohWaitMax = 1 + CohQueued + CohHolds;
+  localparam int unsigned CohCycles = 5000;
   localparam int unsigned NumTags = 1 << CohTagWidth;
   localparam real ThroughputTarget = 1.94;
   localparam int unsigned HoldCycles = 2000;
@@ -58,6 +62,7 @@ module lmf_rob_tb #(
   logic          [CohTagWidth-1:0]      coh_line_tag;
   line_data_t                           coh_line_data;
   logic                                 coh_line_error;
+  logic                                 coh_line_hold;
   logic          [   NumSubch-1:0][1:0] free_valid;
   rob_line_t     [   NumSubch-1:0][1:0] free_line;
   source_t       [   NumSubch-1:0][1:0] free_source;
@@ -87,7 +92,7 @@ module lmf_rob_tb #(
       .coh_line_tag     (coh_line_tag),
       .coh_line_data    (coh_line_data),
       .coh_line_error   (coh_line_error),
-      .coh_line_hold    (1'b0),
+      .coh_line_hold    (coh_line_hold),
       .free_valid       (free_valid),
       .free_line        (free_line),
       .free_source      (free_source),
@@ -107,6 +112,7 @@ module lmf_rob_tb #(
   int unsigned  return_percent;
   int unsigned  forward_percent;
   int unsigned  coh_percent;
+  int unsigned  coh_hold_percent;
   int unsigned  noise_percent;
   int unsigned  stall_max;
   int unsigned  port_limit       [NumAxiPorts];
@@ -138,6 +144,10 @@ module lmf_rob_tb #(
   int unsigned  errors;
   int unsigned  lines_released;
   int unsigned  coh_released;
+  int unsigned  coh_wait_worst;
+  int unsigned  coh_holds;
+  int unsigned  coh_hold_last;
+  int unsigned  coh_order       [$];
   int unsigned  error_cycles;
   int unsigned  error_pulses;
   int unsigned  forwards;
@@ -198,6 +208,8 @@ module lmf_rob_tb #(
       coh_live[tag] = 1'b0;
       coh_present[tag] = 1'b0;
     end
+    coh_order.delete();
+    coh_holds = 0;
   endfunction
 
   function automatic int unsigned outstanding();
@@ -305,14 +317,30 @@ module lmf_rob_tb #(
             end
           end
         end
+        if (coh_order.size() == 0 || coh_order[0] != coh_line_tag) begin
+          fail($sformatf("coherent tag %0h released out of the order its data arrived",
+                         coh_line_tag));
+        end
+        foreach (coh_order[index]) begin
+          if (coh_order[index] == coh_line_tag) begin
+            coh_order.delete(index);
+            break;
+          end
+        end
+        if (cycle - coh_ready_cycle[coh_line_tag] > coh_wait_worst) begin
+          coh_wait_worst = cycle - coh_ready_cycle[coh_line_tag];
+        end
         coh_live[coh_line_tag] = 1'b0;
         coh_released++;
       end
     end
-    for (int tag = 0; tag < NumTags; tag++) begin
-      if (coh_live[tag] && coh_present[tag] && cycle > coh_ready_cycle[tag] + CohWaitMax) begin
-        fail($sformatf("coherent tag %0h waits too long", tag));
-        coh_present[tag] = 1'b0;
+    foreach (coh_order[index]) begin
+      if (cycle >= coh_ready_cycle[coh_order[index]] + CohWaitMax) begin
+        fail($sformatf("coherent tag %0h not released %0d cycles after its data", coh_order[index],
+                       CohWaitMax));
+        coh_live[coh_order[index]] = 1'b0;
+        coh_order.delete(index);
+        break;
       end
     end
 
@@ -466,9 +494,21 @@ module lmf_rob_tb #(
     end
   endfunction
 
+  // Hold the coherent release as the response port may, at most once in CohHoldSpacing cycles
+  function automatic void drive_hold();
+    coh_line_hold = 1'b0;
+    if (coh_line_valid === 1'b1 && (coh_holds == 0 || cycle >= coh_hold_last + CohHoldSpacing) &&
+        chance(coh_hold_percent)) begin
+      coh_line_hold = 1'b1;
+      coh_hold_last = cycle;
+      coh_holds++;
+    end
+  endfunction
+
   // Drive pushes, admissions, returns, forwards and credits for this cycle
   task automatic drive_inputs();
     return_credits();
+    drive_hold();
     for (int port = 0; port < NumAxiPorts; port++) begin
       ring_push[port] = 1'b0;
       ring_slot[port] = '0;
@@ -555,6 +595,22 @@ module lmf_rob_tb #(
       end
     end
 
+    // Queue coherent lines as their data arrives, each bank's return ahead of its forward
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      int arrived[$];
+      if (be_ret_valid[subch]) begin
+        arrived.push_back(be_ret[subch].tag[RobLineWidth-1:0]);
+      end
+      if (fwd_valid[subch]) begin
+        arrived.push_back(fwd_line[subch]);
+      end
+      foreach (arrived[index]) begin
+        if (line_kind[subch][arrived[index]] == LineCoh) begin
+          coh_order.push_back(line_tag[subch][arrived[index]]);
+        end
+      end
+    end
+
     for (int subch = 0; subch < NumSubch; subch++) begin
       if (alloc[subch].valid && !alloc[subch].req.write) begin
         if (alloc[subch].forwarded) begin
@@ -609,6 +665,7 @@ module lmf_rob_tb #(
     fwd_line     = '0;
     fwd_data     = '0;
     return_credits();
+    drive_hold();
   endtask
 
   task automatic step_end();
@@ -822,6 +879,7 @@ module lmf_rob_tb #(
     fwd_line     = '0;
     fwd_data     = '0;
     rline_credit = '0;
+    coh_line_hold = 1'b0;
     clear_model();
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
@@ -861,6 +919,7 @@ module lmf_rob_tb #(
     cycle            = 0;
     lines_released   = 0;
     coh_released     = 0;
+    coh_wait_worst   = 0;
     error_cycles     = 0;
     error_pulses     = 0;
     forwards         = 0;
@@ -880,6 +939,7 @@ module lmf_rob_tb #(
     return_percent   = 60;
     forward_percent  = 10;
     coh_percent      = 15;
+    coh_hold_percent = 50;
     noise_percent    = 30;
     stall_max        = 6;
     for (int port = 0; port < NumAxiPorts; port++) begin
@@ -904,6 +964,27 @@ module lmf_rob_tb #(
     drain("random");
     $display("lmf_rob_tb: random phase done, %0d lines, %0d coherent lines, %0d forwards",
              lines_released, coh_released, forwards);
+    $display("lmf_rob_tb: worst coherent wait %0d cycles from the data to the release (bound %0d)",
+             coh_wait_worst, CohWaitMax);
+
+    // Coherent lines on both banks at full rate, returns in every cycle, a quarter of the
+    // lines forwarded, and the hold as often as it may come
+    push_percent     = 0;
+    error_percent    = 5;
+    return_percent   = 100;
+    forward_percent  = 25;
+    coh_percent      = 100;
+    coh_hold_percent = 100;
+    noise_percent    = 0;
+    coh_released     = 0;
+    coh_wait_worst   = 0;
+    reset_dut();
+    $display("lmf_rob_tb: coherent lines at full rate for %0d cycles", CohCycles);
+    repeat (CohCycles) run_cycle();
+    drain("coherent");
+    $display("lmf_rob_tb: %0d coherent lines, %0d forwards, %0d holds, worst wait %0d cycles (bound %0d)",
+             coh_released, forwards, coh_holds, coh_wait_worst, CohWaitMax);
+    coh_hold_percent = 0;
 
     // Throughput with three ports on random banks and returns every cycle
     push_percent    = 100;
