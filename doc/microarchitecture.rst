@@ -491,6 +491,49 @@ ROB
   link to it, because the slot can be reused at once and a link would make two
   slots wait for each other.
 
+  Coherent lines are released by tag in the order in which their data
+  arrives. A back-end return of a coherent line is written into its bank, and
+  a forwarded coherent line stays in the forward buffer, where it is read in
+  place and never written into the bank. Either arrival pushes the line's tag,
+  and for a forwarded line its forward-buffer index, into a queue of
+  2 x ``coh_credits`` entries. When several coherent lines arrive in one cycle,
+  bank 0's go ahead of bank 1's and a bank's return ahead of its forwarded
+  line. In every cycle the head of the queue is released unless the response
+  port holds it back. A line in a bank is read on copy 0 of the bank, and the
+  AXI ports then share the other three read ports. A forwarded line is marked
+  taken at its release and read from the forward buffer in the next cycle, and
+  the buffer pops it once it reaches the head, even in a cycle with a return.
+  The queue
+  has no full check, because a bank never holds more coherent lines than its
+  subchannel has credits.
+
+  A forwarded line is written into its bank only in a cycle without a return,
+  so a coherent line that went through the bank could wait for as long as the
+  back end returned a line in every cycle. A release that took the
+  lowest-indexed waiting line of each bank would also let lines that arrive
+  later pass a waiting line without limit. The queue avoids both.
+
+Coherent responses
+  The response port sends one response per cycle from a register, and a line
+  from the ROB is always taken in its cycle. Without a line, error answers to
+  reads are sent first, then WriteAcks, which take turns between the two
+  subchannels and the WriteAcks with the error flag. Once a WriteAck has waited
+  8 cycles and a line is arriving, the port raises ``coh_line_hold``, the ROB
+  releases nothing in that cycle, and the WriteAck is sent in the gap. The wait
+  count starts again after each WriteAck, so the hold is raised at most once in
+  10 cycles.
+
+  A coherent read whose data reaches the ROB in cycle t, on ``be_ret`` or on
+  the forward input, is valid on ``coh_rsp`` as ReadData by cycle t + W + 2,
+  where W = L + ceil(L / 9) and L = 2 x ``coh_credits`` is the most coherent
+  lines the ROB can hold. With 16 credits per subchannel, L is 32, W is 36 and
+  the bound is t + 38. The line waits behind at most L - 1 older lines, and at
+  most ceil(W / 10) of the W cycles after its arrival are held, so the line is
+  released by cycle t + W, passed to the response port in the next cycle and
+  sent in the one after. The ROB asserts the bound for every line, and the
+  response port asserts that every line it takes is on ``coh_rsp`` in the next
+  cycle.
+
 Class allowance
   Admission keeps one allowance flop per class, loaded at every edge, and a
   copy of the class fields of the CSR (reserves and exponents) in flops of
