@@ -63,43 +63,46 @@ module lmf_admit
   localparam int unsigned RobAxiLines = Cfg.coh_en ?
       RobBankLines - int'(Cfg.coh_credits) : RobBankLines;
 
+  typedef logic [NumAxiPorts-1:0][CountWidth-1:0] port_counts_t;
+
   // Pool and ROB state
-  logic      [ PoolEntries-1:0]                 entry_free;
-  class_e                                       entry_class        [PoolEntries];
-  logic      [  NumClasses-1:0][CountWidth-1:0] occupancy;
-  logic      [RobBankLines-1:0]                 rob_line_free;
-  logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_count;
-  logic      [ NumAxiPorts-1:0][           1:0] rob_port_released;
-  logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_held;
-  logic      [ NumAxiPorts-1:0][CountWidth-1:0] rob_port_excess;
-  logic      [    SumWidth-1:0]                 rob_reserve_sum;
-  logic      [    SumWidth-1:0]                 rob_shared_lines;
-  logic      [    SumWidth-1:0]                 rob_shared_used;
-  logic      [ NumAxiPorts-1:0]                 rob_port_room;
+  logic         [ PoolEntries-1:0]                  entry_free;
+  class_e                                           entry_class        [  PoolEntries];
+  logic         [  NumClasses-1:0][ CountWidth-1:0] occupancy;
+  logic         [RobBankLines-1:0]                  rob_line_free;
+  port_counts_t                                     rob_port_count;
+  logic         [ NumAxiPorts-1:0][            1:0] rob_port_released;
+  port_counts_t                                     rob_port_base;
+  port_counts_t                                     rob_counts         [NumAxiPorts+1];
+  logic         [   NumAxiPorts:0][NumAxiPorts-1:0] rob_outcome;
+  logic         [ NumAxiPorts-1:0]                  rob_room_next;
+  logic         [    SumWidth-1:0]                  rob_reserve_sum;
+  logic         [    SumWidth-1:0]                  rob_shared_lines;
+  logic         [ NumAxiPorts-1:0]                  rob_port_room;
 
   // Admission cycle
-  logic      [  NumClasses-1:0]                 class_allowed;
-  entry_t                                       free_entry;
-  rob_line_t                                    free_rob_line;
-  logic                                         entry_available;
-  logic                                         rob_line_available;
-  logic      [ NumAxiPorts-1:0]                 read_admissible;
-  logic      [ NumAxiPorts-1:0]                 write_admissible;
-  logic      [ NumAxiPorts-1:0]                 read_ready;
-  logic      [ NumAxiPorts-1:0]                 write_ready;
-  logic                                         coh_ready;
-  logic      [ NumAxiPorts-1:0]                 grant_read;
-  logic      [ NumAxiPorts-1:0]                 grant_write;
-  logic                                         commit;
-  line_req_t                                    winner_req;
-  source_t                                      winner_owner;
-  logic                                         merged;
-  logic                                         forwarded;
-  logic                                         take_entry;
-  logic                                         take_rob_line;
-  bank_set_t                                    coh_set;
-  bank_set_t [ NumAxiPorts-1:0]                 read_set;
-  bank_set_t [ NumAxiPorts-1:0]                 write_set;
+  logic         [  NumClasses-1:0]                  class_allowed;
+  entry_t                                           free_entry;
+  rob_line_t                                        free_rob_line;
+  logic                                             entry_available;
+  logic                                             rob_line_available;
+  logic         [ NumAxiPorts-1:0]                  read_admissible;
+  logic         [ NumAxiPorts-1:0]                  write_admissible;
+  logic         [ NumAxiPorts-1:0]                  read_ready;
+  logic         [ NumAxiPorts-1:0]                  write_ready;
+  logic                                             coh_ready;
+  logic         [ NumAxiPorts-1:0]                  grant_read;
+  logic         [ NumAxiPorts-1:0]                  grant_write;
+  logic                                             commit;
+  line_req_t                                        winner_req;
+  source_t                                          winner_owner;
+  logic                                             merged;
+  logic                                             forwarded;
+  logic                                             take_entry;
+  logic                                             take_rob_line;
+  bank_set_t                                        coh_set;
+  bank_set_t    [ NumAxiPorts-1:0]                  read_set;
+  bank_set_t    [ NumAxiPorts-1:0]                  write_set;
 
   // Register the class allowance for the next cycle
   lmf_admit_class u_class (
@@ -164,21 +167,54 @@ module lmf_admit
         SumWidth'(RobAxiLines) - rob_reserve_sum : '0;
   end
 
-  // Apply the reserve, shared part and cap to each port
-  // Lines freed in this cycle already count as free, so a port at its reserve or cap is
-  // admitted in the cycle it frees a line. The frees come from flops in the ROB.
-  always_comb begin
-    rob_shared_used = '0;
+  // Apply the reserve, shared part and cap to one set of port counts
+  function automatic logic [NumAxiPorts-1:0] rob_rule(port_counts_t count);
+    logic [NumAxiPorts-1:0] room;
+    logic [   SumWidth-1:0] shared_used;
+    shared_used = '0;
     for (int port = 0; port < NumAxiPorts; port++) begin
-      rob_port_held[port] = rob_port_count[port] - CountWidth'(rob_port_released[port]);
-      rob_port_excess[port] = (rob_port_held[port] > admit_regs.rob_reserve[port]) ?
-          rob_port_held[port] - admit_regs.rob_reserve[port] : '0;
-      rob_shared_used = rob_shared_used + SumWidth'(rob_port_excess[port]);
+      if (count[port] > admit_regs.rob_reserve[port]) begin
+        shared_used = shared_used + SumWidth'(count[port] - admit_regs.rob_reserve[port]);
+      end
     end
     for (int port = 0; port < NumAxiPorts; port++) begin
-      rob_port_room[port] = (rob_port_held[port] < admit_regs.rob_cap[port]) &&
-          ((rob_port_held[port] < admit_regs.rob_reserve[port]) ||
-           (rob_shared_used < rob_shared_lines));
+      room[port] = (count[port] < admit_regs.rob_cap[port]) &&
+          ((count[port] < admit_regs.rob_reserve[port]) || (shared_used < rob_shared_lines));
+    end
+    return room;
+  endfunction
+
+  // Evaluate the next counts with one line added to each port, and with none
+  // A line freed in this cycle counts as free from the next cycle. The admission of this cycle
+  // only selects the result, so the arbitration sees the rule as one flop per port.
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rob_port_base[port] = rob_port_count[port] - CountWidth'(rob_port_released[port]);
+    end
+    for (int added = 0; added < NumAxiPorts; added++) begin
+      rob_counts[added] = rob_port_base;
+      rob_counts[added][added] = rob_port_base[added] + CountWidth'(1);
+    end
+    rob_counts[NumAxiPorts] = rob_port_base;
+    for (int variant = 0; variant <= NumAxiPorts; variant++) begin
+      rob_outcome[variant] = rob_rule(rob_counts[variant]);
+    end
+  end
+
+  // Select by the port whose read is admitted
+  always_comb begin
+    rob_room_next = rob_outcome[NumAxiPorts];
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      if (rd_req_pop[port]) rob_room_next = rob_outcome[port];
+    end
+  end
+
+  // Register the room, refusing every port out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_port_room <= '0;
+    end else begin
+      rob_port_room <= rob_room_next;
     end
   end
 
@@ -299,8 +335,7 @@ module lmf_admit
       for (int port = 0; port < NumAxiPorts; port++) begin
         logic taken;
         taken = take_rob_line && (winner_owner == source_t'(port));
-        rob_port_count[port] <= rob_port_count[port] + CountWidth'(taken) -
-            CountWidth'(rob_port_released[port]);
+        rob_port_count[port] <= rob_port_base[port] + CountWidth'(taken);
       end
     end
   end
@@ -392,22 +427,60 @@ module lmf_admit
   assert property (@(posedge clk) disable iff (!rst_n) occupancy_total == entries_in_use)
   else $error("subchannel %0d class counts disagree with the free list", Subch);
 
+  // Apply the ROB line rule to the registered counts apart from the design
+  int rob_shared_used;
+  int rob_shared_total;
+  logic [NumAxiPorts-1:0] rob_rule_now;
+
+  always_comb begin
+    rob_shared_used  = 0;
+    rob_shared_total = RobAxiLines;
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rob_shared_total -= int'(admit_regs.rob_reserve[port]);
+      if (rob_port_count[port] > admit_regs.rob_reserve[port]) begin
+        rob_shared_used += int'(rob_port_count[port]) - int'(admit_regs.rob_reserve[port]);
+      end
+    end
+    if (rob_shared_total < 0) rob_shared_total = 0;
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      rob_rule_now[port] = (int'(rob_port_count[port]) < int'(admit_regs.rob_cap[port])) &&
+          ((int'(rob_port_count[port]) < int'(admit_regs.rob_reserve[port])) ||
+           (rob_shared_used < rob_shared_total));
+    end
+  end
+
   for (genvar port = 0; port < NumAxiPorts; port++) begin : g_port_assert
     a_rob_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
       rob_port_count[port] <= admit_regs.rob_cap[port])
     else $error("subchannel %0d port %0d is above its ROB cap", Subch, port);
+
+    a_rob_read_rule :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_req_pop[port] |-> rob_rule_now[port])
+    else $error("subchannel %0d port %0d admitted a read against the ROB line rule", Subch, port);
   end
 
   a_rob_shared :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_shared_used <= rob_shared_lines)
+  assert property (@(posedge clk) disable iff (!rst_n) rob_shared_used <= rob_shared_total)
   else
     $error(
         "subchannel %0d ports use %0d shared ROB lines of %0d",
         Subch,
         rob_shared_used,
-        rob_shared_lines
+        rob_shared_total
     );
+
+  // The lookahead matches the rule on the registered counts whenever the fields were steady
+  a_rob_room_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $stable(
+      admit_regs.rob_reserve
+  ) && $stable(
+      admit_regs.rob_cap
+  ) |-> rob_port_room == rob_rule_now)
+  else
+    $error("subchannel %0d ROB room %b, rule on the counts %b", Subch, rob_port_room, rob_rule_now);
 
   a_rob_axi_lines :
   assert property (@(posedge clk) disable iff (!rst_n) rob_port_total <= RobAxiLines)
