@@ -42,6 +42,7 @@ module lmf_admit
 
     // Per-bank AXI cap
     input logic [NumBanks-1:0] bank_full,
+    input logic [NumBanks-1:0] bank_one_left,
 
     // Frees, from the registered pick
     // Only the entry of a pick is needed to free it.
@@ -64,6 +65,7 @@ module lmf_admit
       RobBankLines - int'(Cfg.coh_credits) : RobBankLines;
 
   typedef logic [NumAxiPorts-1:0][CountWidth-1:0] port_counts_t;
+  typedef logic [PortWidth-1:0] port_t;
 
   // Pool and ROB state
   logic         [ PoolEntries-1:0]                  entry_free;
@@ -79,6 +81,17 @@ module lmf_admit
   logic         [    SumWidth-1:0]                  rob_reserve_sum;
   logic         [    SumWidth-1:0]                  rob_shared_lines;
   logic         [ NumAxiPorts-1:0]                  rob_port_room;
+
+  // Bank turns
+  port_t        [    NumBanks-1:0]                  last_served;
+  bank_t        [ NumAxiPorts-1:0]                  read_bank;
+  bank_t        [ NumAxiPorts-1:0]                  write_bank;
+  logic         [ NumAxiPorts-1:0][NumAxiPorts-1:0] read_behind;
+  logic         [ NumAxiPorts-1:0][NumAxiPorts-1:0] write_behind;
+  logic         [ NumAxiPorts-1:0]                  read_held;
+  logic         [ NumAxiPorts-1:0]                  write_held;
+  logic         [ NumAxiPorts-1:0]                  read_pass;
+  logic         [ NumAxiPorts-1:0]                  write_pass;
 
   // Admission cycle
   logic         [  NumClasses-1:0]                  class_allowed;
@@ -233,6 +246,62 @@ module lmf_admit
   assign write_ready = write_admissible & port_eligible;
   assign port_admissible = read_admissible | write_admissible;
 
+  // Order two ports in the turn that starts after the last-served port
+  function automatic logic turn_before(int first, int second, int last);
+    int first_place;
+    int second_place;
+    first_place  = (first + 2 * NumAxiPorts - last - 1) % NumAxiPorts;
+    second_place = (second + 2 * NumAxiPorts - last - 1) % NumAxiPorts;
+    return first_place < second_place;
+  endfunction
+
+  // Find the ports that come before each head in its bank's turn
+  // Only heads whose bank has one place left are ordered. The heads and the bank state are
+  // registered, so this settles early and only the ready bits below are late.
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      read_bank[port]  = bank_of(rd_req[port].dram);
+      write_bank[port] = bank_of(wr_req[port].dram);
+    end
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      for (int other = 0; other < NumAxiPorts; other++) begin
+        read_behind[port][other]  = 1'b0;
+        write_behind[port][other] = 1'b0;
+        for (int last = 0; last < NumAxiPorts; last++) begin
+          if (turn_before(other, port, last)) begin
+            if (last_served[read_bank[port]] == port_t'(last)) begin
+              read_behind[port][other] = bank_one_left[read_bank[port]];
+            end
+            if (last_served[write_bank[port]] == port_t'(last)) begin
+              write_behind[port][other] = bank_one_left[write_bank[port]];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Hold a ready head while a port before it has a ready head for the same bank
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      read_held[port]  = 1'b0;
+      write_held[port] = 1'b0;
+      for (int other = 0; other < NumAxiPorts; other++) begin
+        if ((read_ready[other] && (read_bank[other] == read_bank[port])) ||
+            (write_ready[other] && (write_bank[other] == read_bank[port]))) begin
+          read_held[port] = read_held[port] || read_behind[port][other];
+        end
+        if ((read_ready[other] && (read_bank[other] == write_bank[port])) ||
+            (write_ready[other] && (write_bank[other] == write_bank[port]))) begin
+          write_held[port] = write_held[port] || write_behind[port][other];
+        end
+      end
+    end
+  end
+
+  assign read_pass = read_ready & ~read_held;
+  assign write_pass = write_ready & ~write_held;
+
   assign coh_ready = Cfg.coh_en && coh_req_valid && entry_available &&
       class_allowed[coh_req.cls] && (coh_req.write || rob_line_available);
 
@@ -241,8 +310,8 @@ module lmf_admit
       .clk        (clk),
       .rst_n      (rst_n),
       .weight     (admit_regs.weight),
-      .read_ready (read_ready),
-      .write_ready(write_ready),
+      .read_ready (read_pass),
+      .write_ready(write_pass),
       .grant_read (grant_read),
       .grant_write(grant_write),
       .advance    (!coh_ready)
@@ -336,6 +405,19 @@ module lmf_admit
         logic taken;
         taken = take_rob_line && (winner_owner == source_t'(port));
         rob_port_count[port] <= rob_port_base[port] + CountWidth'(taken);
+      end
+    end
+  end
+
+  // Note the port of every AXI admission in its bank
+  // A write that merges takes its bank's turn too, to keep the lookup result off these flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_served <= '0;
+    end else begin
+      for (int port = 0; port < NumAxiPorts; port++) begin
+        if (rd_req_pop[port]) last_served[read_bank[port]] <= port_t'(port);
+        if (wr_req_pop[port]) last_served[write_bank[port]] <= port_t'(port);
       end
     end
   end
@@ -485,6 +567,83 @@ module lmf_admit
   a_rob_axi_lines :
   assert property (@(posedge clk) disable iff (!rst_n) rob_port_total <= RobAxiLines)
   else $error("subchannel %0d ports hold %0d ROB lines", Subch, rob_port_total);
+
+  // Check the bank turn apart from the design
+  bank_t winner_bank;
+  logic  axi_commit;
+  int    winner_place;
+  int    first_place;
+  int    port_place   [NumAxiPorts];
+
+  assign winner_bank = bank_of(winner_req.dram);
+  assign axi_commit  = commit && (winner_owner != SourceCoh);
+
+  always_comb begin
+    winner_place = (int'(winner_owner) + 2 * NumAxiPorts - int'(last_served[winner_bank]) - 1) %
+        NumAxiPorts;
+    first_place = NumAxiPorts;
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      port_place[port] = (port + 2 * NumAxiPorts - int'(last_served[winner_bank]) - 1) %
+          NumAxiPorts;
+      if (((read_ready[port] && (read_bank[port] == winner_bank)) ||
+           (write_ready[port] && (write_bank[port] == winner_bank))) &&
+          (port_place[port] < first_place)) begin
+        first_place = port_place[port];
+      end
+    end
+  end
+
+  a_bank_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_commit && bank_one_left[winner_bank] |-> winner_place == first_place)
+  else
+    $error(
+        "subchannel %0d port %0d took the last place of bank %0d out of turn",
+        Subch,
+        winner_owner,
+        winner_bank
+    );
+
+  a_last_served :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_commit |=> last_served[$past(
+      winner_bank
+  )] == port_t'($past(
+      winner_owner
+  )))
+  else $error("subchannel %0d last-served port of a bank not updated", Subch);
+
+  // A held head waits for a head of another port that takes the place
+  logic [NumAxiPorts-1:0] read_passed_by;
+  logic [NumAxiPorts-1:0] write_passed_by;
+
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      read_passed_by[port]  = 1'b0;
+      write_passed_by[port] = 1'b0;
+      for (int other = 0; other < NumAxiPorts; other++) begin
+        if (other != port) begin
+          read_passed_by[port] |= (read_pass[other] && (read_bank[other] == read_bank[port])) ||
+              (write_pass[other] && (write_bank[other] == read_bank[port]));
+          write_passed_by[port] |= (read_pass[other] && (read_bank[other] == write_bank[port])) ||
+              (write_pass[other] && (write_bank[other] == write_bank[port]));
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumAxiPorts; port++) begin : g_hold_assert
+    a_read_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_ready[port] && !read_pass[port] |->
+      bank_one_left[read_bank[port]] && read_passed_by[port])
+    else $error("subchannel %0d held the read head of port %0d without cause", Subch, port);
+
+    a_write_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write_ready[port] && !write_pass[port] |->
+      bank_one_left[write_bank[port]] && write_passed_by[port])
+    else $error("subchannel %0d held the write head of port %0d without cause", Subch, port);
+  end
 
   a_rob_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rob_port_total <= rob_lines_in_use)

@@ -38,7 +38,8 @@ module lmf_bank_track
     output logic [PoolEntries-1:0] entry_last,
     output logic [PoolEntries-1:0] entry_due,
     output logic [PoolEntries-1:0] entry_admitted_due,
-    output logic [   NumBanks-1:0] bank_full
+    output logic [   NumBanks-1:0] bank_full,
+    output logic [   NumBanks-1:0] bank_one_left
 );
 
   localparam int unsigned CountWidth = 7;
@@ -46,7 +47,7 @@ module lmf_bank_track
 
   // Bank shadow
   logic      [   NumBanks-1:0]                 row_open;
-  row_t                                        open_row       [   NumBanks];
+  row_t                                        open_row           [   NumBanks];
   logic      [   NumBanks-1:0][ BusyWidth-1:0] ready_count;
   logic      [   NumBanks-1:0]                 bank_ready;
   logic      [   NumRanks-1:0]                 refresh_busy_q;
@@ -58,8 +59,8 @@ module lmf_bank_track
   // Entry state
   logic      [PoolEntries-1:0]                 entry_valid;
   logic      [PoolEntries-1:0]                 entry_axi;
-  bank_t                                       entry_bank     [PoolEntries];
-  row_t                                        entry_row      [PoolEntries];
+  bank_t                                       entry_bank         [PoolEntries];
+  row_t                                        entry_row          [PoolEntries];
   logic      [PoolEntries-1:0]                 row_hit;
   logic      [PoolEntries-1:0]                 admitted_due;
 
@@ -69,6 +70,8 @@ module lmf_bank_track
   logic      [   NumBanks-1:0]                 alloc_to_bank;
   logic      [   NumBanks-1:0]                 pick_from_bank;
   logic      [   NumBanks-1:0]                 bank_single;
+  logic      [ CountWidth-1:0]                 queue_max_less_one;
+  logic      [ CountWidth-1:0]                 queue_max_less_two;
 
   bank_t                                       event_bank;
   bank_t                                       alloc_bank;
@@ -271,6 +274,22 @@ module lmf_bank_track
     end
   end
 
+  // Flag banks with one AXI place left, counting the entry in alloc as bank_full does
+  // A cap of one gives a less-two value that no count reaches, so a bank that takes its only
+  // place is full and not flagged.
+  assign queue_max_less_one = CountWidth'(bank_queue_max) - CountWidth'(1);
+  assign queue_max_less_two = CountWidth'(bank_queue_max) - CountWidth'(2);
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      if (alloc_to_bank[bank] && alloc_axi) begin
+        bank_one_left[bank] = bank_axi_count[bank] == queue_max_less_two;
+      end else begin
+        bank_one_left[bank] = bank_axi_count[bank] == queue_max_less_one;
+      end
+    end
+  end
+
   // Select the state of each entry's bank
   // The entry in alloc is not written yet, so its bank comes from alloc directly.
   always_comb begin
@@ -355,6 +374,16 @@ module lmf_bank_track
               bank_queue_max
           )
       );
+
+    a_one_left :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_one_left[bank] == (int'(bank_axi_count[bank]) + int'(alloc_to_bank[bank] && alloc_axi) +
+                              1 == int'(bank_queue_max)))
+    else $error("bank %0d one-place flag wrong at %0d AXI entries", bank, bank_axi_count[bank]);
+
+    a_one_left_not_full :
+    assert property (@(posedge clk) disable iff (!rst_n) !(bank_one_left[bank] && bank_full[bank]))
+    else $error("bank %0d flagged both full and with one place left", bank);
 
     a_count_bound :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -72,6 +72,7 @@ module lmf_subch
   lookup_t                          lookup;
   lookup_result_t                   lookup_result;
   logic           [   NumBanks-1:0] bank_full;
+  logic           [   NumBanks-1:0] bank_one_left;
   logic                             pool_empty;
   logic                             sched_empty;
   logic           [PoolEntries-1:0] select_candidate;
@@ -125,6 +126,7 @@ module lmf_subch
       .lookup_result(lookup_result),
       .lookup_set(lookup_set),
       .bank_full(bank_full),
+      .bank_one_left(bank_one_left),
       .pick(pick),
       .rob_free_valid(rob_free_valid),
       .rob_free_line(rob_free_line),
@@ -205,7 +207,8 @@ module lmf_subch
       .entry_last(entry_last),
       .entry_due(entry_due),
       .entry_admitted_due(entry_admitted_due),
-      .bank_full(bank_full)
+      .bank_full(bank_full),
+      .bank_one_left(bank_one_left)
   );
 
   // Scheduler
