@@ -321,7 +321,7 @@ Set idle
   winning head. The heads are registered, so only the commit is late. The
   port is ``be_set_idle = set_idle_q & ~lookup_set``, formed in
   ``lmf_subch``. This is the one path from the admission cycle to a port. It
-  leaves admission's commit, which follows the ROB line rule and the
+  leaves admission's commit, which follows the bank turn and the
   arbitration, through two gate levels, so the back end must sample
   ``be_set_idle`` in a flop at the edge with no logic in front. ``set_idle_q`` resets to zero, which keeps
   ``be_set_idle`` low in reset and in the first cycle after it.
@@ -422,7 +422,50 @@ Bank counts
   formed only from the registered count and the registered ``alloc``, so it
   settles early in the admission cycle. An AXI write that then merges takes
   no entry and is not counted, but it is refused at a full bank like any
-  other AXI request, because the flag is read before the lookup.
+  other AXI request, because the flag is read before the lookup. A second
+  flag per bank (``bank_one_left``) is set when the same sum is exactly
+  ``bank_queue_max`` - 1. It comes from the same registers, and the two flags
+  are never set together.
+
+Bank turns
+  Admission keeps a last-served port for each bank, 64 flops of two bits
+  that reset to port 0. Each is loaded with the port of an AXI head admitted
+  to its bank at the edge that ends the admission cycle. A write that merges
+  loads it too, although it takes no place, because the merge is known only
+  from the lookup and the flops are kept off that path.
+
+  In a cycle in which a bank has one place left, a ready AXI head
+  (``read_ready`` or ``write_ready``) for that bank is held when a port that
+  comes before its own port in the bank's turn also has a ready head for the
+  bank. The turn starts at the port after the last-served one and wraps, so
+  with port 1 last served the order is 2, 0, 1. The read and write heads of
+  one port never hold each other, and the port's own alternation chooses
+  between them. A held head is masked from the arbiter for that cycle only.
+  The first port in turn always keeps its head, so the arbiter still has a
+  ready head and no admission slot is lost to the hold. With two or more
+  places left no head is held and the weighted round robin decides.
+
+  While k ports keep ready heads for a bank with one place left, each of
+  them is admitted to the bank at least once in every k admissions to it.
+  Each admission that passes a ready head moves the last-served port to a
+  port between the last-served port and the head, so a head that stays
+  ready is passed at most twice. An admission made while two or more places
+  are left follows the arbiter and loads the last-served port too, so the
+  count starts again after it.
+
+  The heads, ``bank_one_left`` and the last-served flops are registered, so
+  each head's bank, the flag and last-served port of that bank, and its
+  order against the heads of the other ports settle early. Only an AND with
+  the ready bits and a small OR per head are added between the class and ROB
+  flops and the arbiter.
+
+  ``port_admissible``, which tells the QoS share logic that a port has a
+  request waiting, is taken before the hold. A held head still waits, and
+  another port takes the place in the same cycle, so the port must not lose
+  its claim on the share. The share logic also forms ``port_eligible`` from
+  ``port_admissible`` in the same cycle, and the hold depends on
+  ``port_eligible``, so taking it after the hold would close a
+  combinational loop.
 
   The last-to-bank hint of a command is set when the bank's count, with the
   entry that ``alloc`` holds added and the entry that ``pick`` names taken
@@ -507,6 +550,30 @@ Class allowance
   idle, so the two-cycle delay of a CSR write, through the copy and the
   allowance, is never seen by a request. The copy keeps the CSR's outputs
   out of the class rule's paths.
+
+ROB line rule
+  Admission counts the ROB lines that each AXI port holds in its half. A
+  count rises at the edge that ends the cycle in which a read of the port
+  commits and falls at the edge that ends the cycle in which the ROB returns
+  one of the port's lines (``rob_free_valid`` with ``rob_free_source``).
+
+  The rule is held in one room flop per port. In each cycle admission takes
+  the returned lines out of the registered counts and evaluates the rule four
+  times on the result, once with a line added to each port and once with
+  none, and the port whose read commits in the cycle selects which result is
+  loaded. The arbitration therefore reads one flop per port, and the frees,
+  the counts and the reserve and cap fields have a full cycle to reach the
+  room flops. The read of the present cycle must be counted in the
+  lookahead, or the port could take another line in the next cycle past its
+  cap or the shared part.
+
+  A returned line counts as free from the cycle after its return. The rule
+  can therefore refuse a read that could have been taken a cycle earlier,
+  but it never admits one too many. The flops reset to refuse every port,
+  which costs nothing because the ports are closed after reset. A reserve or
+  cap write reaches the flops one cycle later. The fields are protected and
+  change only while the block is quiesced and idle, so no request sees the
+  delay.
 
 Opening after reset
   ``lmf_top`` keeps every port closed, ignores back-end returns and credit
