@@ -70,6 +70,7 @@ module lmf_bank_track
   logic      [   NumBanks-1:0]                 alloc_to_bank;
   logic      [   NumBanks-1:0]                 pick_from_bank;
   logic      [   NumBanks-1:0]                 bank_single;
+  logic      [ CountWidth-1:0]                 queue_max;
   logic      [ CountWidth-1:0]                 queue_max_less_one;
   logic      [ CountWidth-1:0]                 queue_max_less_two;
 
@@ -249,6 +250,22 @@ module lmf_bank_track
     end
   end
 
+  // Copy the cap and the two counts below it
+  // The cap is protected and changes only while the block is quiesced and idle, so the copy
+  // is exact whenever a request can be admitted. It keeps the CSR out of the admission path.
+  // Out of reset every bank reads full and none has one place left.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_max          <= '0;
+      queue_max_less_one <= '1;
+      queue_max_less_two <= '1;
+    end else begin
+      queue_max          <= CountWidth'(bank_queue_max);
+      queue_max_less_one <= CountWidth'(bank_queue_max) - CountWidth'(1);
+      queue_max_less_two <= CountWidth'(bank_queue_max) - CountWidth'(2);
+    end
+  end
+
   // Flag full banks and single entries
   // The entry in alloc is counted here already, so that the admission in the cycle after it
   // sees every earlier admission and the cap is never exceeded. The cap still counts the entry
@@ -259,9 +276,9 @@ module lmf_bank_track
     for (int bank = 0; bank < NumBanks; bank++) begin
       logic adding;
       logic taking;
-      bank_full[bank] = (bank_axi_count[bank] >= CountWidth'(bank_queue_max)) ||
+      bank_full[bank] = (bank_axi_count[bank] >= queue_max) ||
           (alloc_to_bank[bank] && alloc_axi &&
-           (bank_axi_count[bank] + CountWidth'(1) >= CountWidth'(bank_queue_max)));
+           (bank_axi_count[bank] + CountWidth'(1) >= queue_max));
       adding = alloc_to_bank[bank];
       taking = pick_from_bank[bank];
       if (adding == taking) begin
@@ -277,9 +294,6 @@ module lmf_bank_track
   // Flag banks with one AXI place left, counting the entry in alloc as bank_full does
   // A cap of one gives a less-two value that no count reaches, so a bank that takes its only
   // place is full and not flagged.
-  assign queue_max_less_one = CountWidth'(bank_queue_max) - CountWidth'(1);
-  assign queue_max_less_two = CountWidth'(bank_queue_max) - CountWidth'(2);
-
   always_comb begin
     for (int bank = 0; bank < NumBanks; bank++) begin
       if (alloc_to_bank[bank] && alloc_axi) begin
@@ -378,7 +392,7 @@ module lmf_bank_track
     a_one_left :
     assert property (@(posedge clk) disable iff (!rst_n)
       bank_one_left[bank] == (int'(bank_axi_count[bank]) + int'(alloc_to_bank[bank] && alloc_axi) +
-                              1 == int'(bank_queue_max)))
+                              1 == int'(queue_max)))
     else $error("bank %0d one-place flag wrong at %0d AXI entries", bank, bank_axi_count[bank]);
 
     a_one_left_not_full :
@@ -391,6 +405,11 @@ module lmf_bank_track
       (bank_axi_count[bank] <= bank_count[bank]))
     else $error("bank %0d count out of range", bank);
   end
+
+  a_cap_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_take && alloc_axi |-> queue_max == CountWidth'(bank_queue_max))
+  else $error("AXI entry allocated while the cap copy %0d differs from the cap", queue_max);
 
   a_count_total :
   assert property (@(posedge clk) disable iff (!rst_n) count_total == $countones(entry_valid))
