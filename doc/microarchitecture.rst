@@ -427,6 +427,13 @@ Bank counts
   ``bank_queue_max`` - 1. It comes from the same registers, and the two flags
   are never set together.
 
+  Both flags compare against a copy of ``bank_queue_max`` that bank tracking
+  keeps in flops of its own, together with the cap less one and less two.
+  The field is protected, so the copy is exact whenever a request can be
+  admitted, and the path from the CSR no longer runs through the flags into
+  the lookup. The copy resets to a cap of zero, so every bank reads full in
+  the first cycle after reset, while the ports are still closed.
+
 Bank turns
   Admission keeps a last-served port for each bank, 64 flops of two bits
   that reset to port 0. Each is loaded with the port of an AXI head admitted
