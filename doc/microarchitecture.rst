@@ -436,10 +436,12 @@ Bank counts
 
 Bank turns
   Admission keeps a last-served port for each bank, 64 flops of two bits
-  that reset to port 0. Each is loaded with the port of an AXI head admitted
-  to its bank at the edge that ends the admission cycle. A write that merges
-  loads it too, although it takes no place, because the merge is known only
-  from the lookup and the flops are kept off that path.
+  that reset to port 2, so that the first turn goes to port 0. Each is loaded
+  with the port of an AXI head admitted to its bank's last place (while
+  ``bank_one_left`` is set) at the edge that ends the admission cycle. A write
+  that merges there loads it too, although it takes no place, because the
+  merge is known only from the lookup and the flops are kept off that path.
+  A place taken with two or more left does not load it.
 
   In a cycle in which a bank has one place left, a ready AXI head
   (``read_ready`` or ``write_ready``) for that bank is held when a port that
@@ -452,13 +454,14 @@ Bank turns
   ready head and no admission slot is lost to the hold. With two or more
   places left no head is held and the weighted round robin decides.
 
-  While k ports keep ready heads for a bank with one place left, each of
-  them is admitted to the bank at least once in every k admissions to it.
-  Each admission that passes a ready head moves the last-served port to a
-  port between the last-served port and the head, so a head that stays
-  ready is passed at most twice. An admission made while two or more places
-  are left follows the arbiter and loads the last-served port too, so the
-  count starts again after it.
+  While k ports keep ready heads for a bank, each of them takes its last
+  place at least once in every k times the place is taken. Each last-place
+  admission that passes a ready head moves the last-served port to a port
+  between the last-served port and the head, so a port that stays ready is
+  passed at most k - 1 times, and a head at most 2(k - 1) times, because its
+  port may spend one turn on its other head. Admissions made while two or
+  more places are left follow the arbiter and leave the turn where it is, so
+  two ports cannot keep a third out by taking places in between.
 
   The heads, ``bank_one_left`` and the last-served flops are registered, so
   each head's bank, the flag and last-served port of that bank, and its

@@ -67,6 +67,8 @@ module lmf_admit
   typedef logic [NumAxiPorts-1:0][CountWidth-1:0] port_counts_t;
   typedef logic [PortWidth-1:0] port_t;
 
+  localparam port_t LastPortStart = port_t'(NumAxiPorts - 1);
+
   // Pool and ROB state
   logic         [ PoolEntries-1:0]                  entry_free;
   class_e                                           entry_class        [  PoolEntries];
@@ -409,15 +411,21 @@ module lmf_admit
     end
   end
 
-  // Note the port of every AXI admission in its bank
-  // A write that merges takes its bank's turn too, to keep the lookup result off these flops.
+  // Note the port that takes the last place of a bank
+  // A write that merges there takes the turn too, to keep the lookup result off these flops.
+  // Places taken with two or more left do not move the turn, so two ports cannot keep a
+  // third out by taking places in between. After reset the first turn goes to port 0.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_served <= '0;
+      last_served <= {NumBanks{LastPortStart}};
     end else begin
       for (int port = 0; port < NumAxiPorts; port++) begin
-        if (rd_req_pop[port]) last_served[read_bank[port]] <= port_t'(port);
-        if (wr_req_pop[port]) last_served[write_bank[port]] <= port_t'(port);
+        if (rd_req_pop[port] && bank_one_left[read_bank[port]]) begin
+          last_served[read_bank[port]] <= port_t'(port);
+        end
+        if (wr_req_pop[port] && bank_one_left[write_bank[port]]) begin
+          last_served[write_bank[port]] <= port_t'(port);
+        end
       end
     end
   end
@@ -604,12 +612,26 @@ module lmf_admit
         winner_bank
     );
 
+  // Remember the last-place admission of the cycle before
+  logic  last_place_taken;
+  bank_t last_place_bank;
+  port_t last_place_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_place_taken <= 1'b0;
+      last_place_bank  <= '0;
+      last_place_port  <= '0;
+    end else begin
+      last_place_taken <= axi_commit && bank_one_left[winner_bank];
+      last_place_bank  <= winner_bank;
+      last_place_port  <= port_t'(winner_owner);
+    end
+  end
+
   a_last_served :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_commit |=> last_served[$past(
-      winner_bank
-  )] == port_t'($past(
-      winner_owner
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n)
+    last_place_taken |-> last_served[last_place_bank] == last_place_port)
   else $error("subchannel %0d last-served port of a bank not updated", Subch);
 
   // A held head waits for a head of another port that takes the place
