@@ -443,6 +443,15 @@ Bank turns
   merge is known only from the lookup and the flops are kept off that path.
   A place taken with two or more left does not load it.
 
+  A port keeps the first turn for ``BankTurnRun`` (16) last places in a row.
+  Each bank has a run count beside its last-served port, and a registered
+  turn base, the port just before the first in turn: the port before the
+  last-served port while the run is below 16, and the last-served port once
+  it reaches 16. The order logic reads only the turn base. A strict turn of
+  one place per port cuts two ports' sequential streams that meet in one
+  bank into alternate row misses, and ``row_hits`` fell from 92.5% to 84.8%
+  of the greedy FR-FCFS count with it. A run of 16 gives 96.2%.
+
   In a cycle in which a bank has one place left, a ready AXI head
   (``read_ready`` or ``write_ready``) for that bank is held when a port that
   comes before its own port in the bank's turn also has a ready head for the
@@ -455,13 +464,14 @@ Bank turns
   places left no head is held and the weighted round robin decides.
 
   While k ports keep ready heads for a bank, each of them takes its last
-  place at least once in every k times the place is taken. Each last-place
-  admission that passes a ready head moves the last-served port to a port
-  between the last-served port and the head, so a port that stays ready is
-  passed at most k - 1 times, and a head at most 2(k - 1) times, because its
-  port may spend one turn on its other head. Admissions made while two or
-  more places are left follow the arbiter and leave the turn where it is, so
-  two ports cannot keep a third out by taking places in between.
+  place at least once in every 16(k - 1) + 1 times the place is taken. A
+  run ends after 16 places or when its port has no ready head for the bank,
+  and the turn then moves to a port between the last-served port and the
+  waiting head, so a port that stays ready waits for at most k - 1 runs of
+  other ports. Its own run alternates its read and write heads, so a head
+  is admitted within its port's first run. Admissions made while two or
+  more places are left follow the arbiter and leave the turn where it is,
+  so two ports cannot keep a third out by taking places in between.
 
   The heads, ``bank_one_left`` and the last-served flops are registered, so
   each head's bank, the flag and last-served port of that bank, and its

@@ -68,6 +68,10 @@ module lmf_admit
   typedef logic [PortWidth-1:0] port_t;
 
   localparam port_t LastPortStart = port_t'(NumAxiPorts - 1);
+  localparam int unsigned RunLimit = BankTurnRun;
+  localparam int unsigned RunWidth = $clog2(RunLimit + 1);
+
+  typedef logic [RunWidth-1:0] run_t;
 
   // Pool and ROB state
   logic         [ PoolEntries-1:0]                  entry_free;
@@ -86,6 +90,8 @@ module lmf_admit
 
   // Bank turns
   port_t        [    NumBanks-1:0]                  last_served;
+  port_t        [    NumBanks-1:0]                  turn_base;
+  run_t         [    NumBanks-1:0]                  run_length;
   bank_t        [ NumAxiPorts-1:0]                  read_bank;
   bank_t        [ NumAxiPorts-1:0]                  write_bank;
   logic         [ NumAxiPorts-1:0][NumAxiPorts-1:0] read_behind;
@@ -271,10 +277,10 @@ module lmf_admit
         write_behind[port][other] = 1'b0;
         for (int last = 0; last < NumAxiPorts; last++) begin
           if (turn_before(other, port, last)) begin
-            if (last_served[read_bank[port]] == port_t'(last)) begin
+            if (turn_base[read_bank[port]] == port_t'(last)) begin
               read_behind[port][other] = bank_one_left[read_bank[port]];
             end
-            if (last_served[write_bank[port]] == port_t'(last)) begin
+            if (turn_base[write_bank[port]] == port_t'(last)) begin
               write_behind[port][other] = bank_one_left[write_bank[port]];
             end
           end
@@ -411,20 +417,31 @@ module lmf_admit
     end
   end
 
-  // Note the port that takes the last place of a bank
+  // Note the port that takes the last place of a bank, and its run
   // A write that merges there takes the turn too, to keep the lookup result off these flops.
   // Places taken with two or more left do not move the turn, so two ports cannot keep a
-  // third out by taking places in between. After reset the first turn goes to port 0.
+  // third out by taking places in between. A port keeps the first turn for RunLimit last
+  // places in a row, so that a stream of one row is not cut into single row misses.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_served <= {NumBanks{LastPortStart}};
+      turn_base   <= {NumBanks{LastPortStart}};
+      run_length  <= '0;
     end else begin
       for (int port = 0; port < NumAxiPorts; port++) begin
-        if (rd_req_pop[port] && bank_one_left[read_bank[port]]) begin
-          last_served[read_bank[port]] <= port_t'(port);
-        end
-        if (wr_req_pop[port] && bank_one_left[write_bank[port]]) begin
-          last_served[write_bank[port]] <= port_t'(port);
+        for (int head = 0; head < 2; head++) begin
+          logic  taken;
+          bank_t bank;
+          run_t  run;
+          taken = (head == 0) ? rd_req_pop[port] : wr_req_pop[port];
+          bank  = (head == 0) ? read_bank[port] : write_bank[port];
+          if (taken && bank_one_left[bank]) begin
+            run = (last_served[bank] == port_t'(port)) ? run_length[bank] + 1'b1 : run_t'(1);
+            last_served[bank] <= port_t'(port);
+            run_length[bank] <= run;
+            turn_base[bank]   <= (run < run_t'(RunLimit)) ?
+                port_t'((port + NumAxiPorts - 1) % NumAxiPorts) : port_t'(port);
+          end
         end
       end
     end
@@ -561,14 +578,29 @@ module lmf_admit
     );
 
   // The lookahead matches the rule on the registered counts whenever the fields were steady
+  logic                                   out_of_reset;
+  logic [NumAxiPorts-1:0][CountWidth-1:0] past_rob_reserve;
+  logic [NumAxiPorts-1:0][CountWidth-1:0] past_rob_cap;
+  logic                                   rob_fields_steady;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset     <= 1'b0;
+      past_rob_reserve <= '0;
+      past_rob_cap     <= '0;
+    end else begin
+      out_of_reset     <= 1'b1;
+      past_rob_reserve <= admit_regs.rob_reserve;
+      past_rob_cap     <= admit_regs.rob_cap;
+    end
+  end
+
+  assign rob_fields_steady = out_of_reset && (past_rob_reserve == admit_regs.rob_reserve) &&
+      (past_rob_cap == admit_regs.rob_cap);
+
   a_rob_room_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) && $stable(
-      admit_regs.rob_reserve
-  ) && $stable(
-      admit_regs.rob_cap
-  ) |-> rob_port_room == rob_rule_now)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rob_fields_steady |-> rob_port_room == rob_rule_now)
   else
     $error("subchannel %0d ROB room %b, rule on the counts %b", Subch, rob_port_room, rob_rule_now);
 
@@ -587,12 +619,11 @@ module lmf_admit
   assign axi_commit  = commit && (winner_owner != SourceCoh);
 
   always_comb begin
-    winner_place = (int'(winner_owner) + 2 * NumAxiPorts - int'(last_served[winner_bank]) - 1) %
+    winner_place = (int'(winner_owner) + 2 * NumAxiPorts - int'(turn_base[winner_bank]) - 1) %
         NumAxiPorts;
     first_place = NumAxiPorts;
     for (int port = 0; port < NumAxiPorts; port++) begin
-      port_place[port] = (port + 2 * NumAxiPorts - int'(last_served[winner_bank]) - 1) %
-          NumAxiPorts;
+      port_place[port] = (port + 2 * NumAxiPorts - int'(turn_base[winner_bank]) - 1) % NumAxiPorts;
       if (((read_ready[port] && (read_bank[port] == winner_bank)) ||
            (write_ready[port] && (write_bank[port] == winner_bank))) &&
           (port_place[port] < first_place)) begin
@@ -627,6 +658,18 @@ module lmf_admit
       last_place_bank  <= winner_bank;
       last_place_port  <= port_t'(winner_owner);
     end
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_run_assert
+    a_run_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) run_length[bank] <= run_t'(RunLimit))
+    else $error("subchannel %0d bank %0d run of %0d last places", Subch, bank, run_length[bank]);
+
+    a_turn_base :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      run_length[bank] != '0 |-> turn_base[bank] == ((run_length[bank] < run_t'(RunLimit)) ?
+      port_t'((int'(last_served[bank]) + NumAxiPorts - 1) % NumAxiPorts) : last_served[bank]))
+    else $error("subchannel %0d bank %0d turn starts at the wrong port", Subch, bank);
   end
 
   a_last_served :

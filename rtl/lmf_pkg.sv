@@ -48,6 +48,8 @@ package lmf_pkg;
   localparam int unsigned BusyWidth = 8;
   localparam int unsigned BeatCountWidth = 9;
   localparam int unsigned NumClasses = 4;
+  // Last places of a full bank that one port may take in a row
+  localparam int unsigned BankTurnRun = 16;
 
   // Build configuration
   typedef struct packed {
