@@ -443,11 +443,16 @@ Bank turns
   merge is known only from the lookup and the flops are kept off that path.
   A place taken with two or more left does not load it.
 
-  A port keeps the first turn for ``BankTurnRun`` (16) last places in a row.
-  Each bank has a run count beside its last-served port, and a registered
-  turn base, the port just before the first in turn: the port before the
-  last-served port while the run is below 16, and the last-served port once
-  it reaches 16. The order logic reads only the turn base. A strict turn of
+  A port keeps the first turn for a run of ``BankTurnRun`` (16) last places
+  per unit of its weight (a weight of 0 counts as 1). Each bank has a run
+  count beside its last-served port, which stops at the port's limit, and a
+  registered turn base, the port just before the first in turn: the port
+  before the last-served port while the run is below the limit, and the
+  last-served port once it reaches it. The order logic reads only the turn
+  base. Runs in proportion to the weights keep the QoS shares at a full
+  bank, where the turn and not the round robin picks the port. The share
+  logic alone does not, because a port that waits for the other's run stops
+  counting as a contender after 15 cycles. A strict turn of
   one place per port cuts two ports' sequential streams that meet in one
   bank into alternate row misses, and ``row_hits`` fell from 92.5% to 84.8%
   of the greedy FR-FCFS count with it. A run of 16 gives 96.2%.
@@ -464,7 +469,8 @@ Bank turns
   places left no head is held and the weighted round robin decides.
 
   While k ports keep ready heads for a bank, each of them takes its last
-  place at least once in every 16(k - 1) + 1 times the place is taken. A
+  place at least once in every 16 W + 1 times the place is taken, with W
+  the sum of the other ports' weights (16(k - 1) + 1 at the reset weights). A
   run ends after 16 places or when its port has no ready head for the bank,
   and the turn then moves to a port between the last-served port and the
   waiting head, so a port that stays ready waits for at most k - 1 runs of

@@ -68,8 +68,8 @@ module lmf_admit
   typedef logic [PortWidth-1:0] port_t;
 
   localparam port_t LastPortStart = port_t'(NumAxiPorts - 1);
-  localparam int unsigned RunLimit = BankTurnRun;
-  localparam int unsigned RunWidth = $clog2(RunLimit + 1);
+  localparam int unsigned WeightMax = 15;
+  localparam int unsigned RunWidth = $clog2(BankTurnRun * WeightMax + 1);
 
   typedef logic [RunWidth-1:0] run_t;
 
@@ -92,6 +92,7 @@ module lmf_admit
   port_t        [    NumBanks-1:0]                  last_served;
   port_t        [    NumBanks-1:0]                  turn_base;
   run_t         [    NumBanks-1:0]                  run_length;
+  run_t         [ NumAxiPorts-1:0]                  run_limit;
   bank_t        [ NumAxiPorts-1:0]                  read_bank;
   bank_t        [ NumAxiPorts-1:0]                  write_bank;
   logic         [ NumAxiPorts-1:0][NumAxiPorts-1:0] read_behind;
@@ -417,10 +418,18 @@ module lmf_admit
     end
   end
 
+  // Size each port's run by its weight, a weight of 0 counting as 1
+  always_comb begin
+    for (int port = 0; port < NumAxiPorts; port++) begin
+      run_limit[port] = ((admit_regs.weight[port] == '0) ? run_t'(1) :
+          run_t'(admit_regs.weight[port])) << $clog2(BankTurnRun);
+    end
+  end
+
   // Note the port that takes the last place of a bank, and its run
   // A write that merges there takes the turn too, to keep the lookup result off these flops.
   // Places taken with two or more left do not move the turn, so two ports cannot keep a
-  // third out by taking places in between. A port keeps the first turn for RunLimit last
+  // third out by taking places in between. A port keeps the first turn for its run limit of last
   // places in a row, so that a stream of one row is not cut into single row misses.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -436,10 +445,16 @@ module lmf_admit
           taken = (head == 0) ? rd_req_pop[port] : wr_req_pop[port];
           bank  = (head == 0) ? read_bank[port] : write_bank[port];
           if (taken && bank_one_left[bank]) begin
-            run = (last_served[bank] == port_t'(port)) ? run_length[bank] + 1'b1 : run_t'(1);
+            if (last_served[bank] != port_t'(port)) begin
+              run = run_t'(1);
+            end else if (run_length[bank] < run_limit[port]) begin
+              run = run_length[bank] + 1'b1;
+            end else begin
+              run = run_length[bank];
+            end
             last_served[bank] <= port_t'(port);
             run_length[bank] <= run;
-            turn_base[bank]   <= (run < run_t'(RunLimit)) ?
+            turn_base[bank]   <= (run < run_limit[port]) ?
                 port_t'((port + NumAxiPorts - 1) % NumAxiPorts) : port_t'(port);
           end
         end
@@ -662,12 +677,13 @@ module lmf_admit
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_run_assert
     a_run_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) run_length[bank] <= run_t'(RunLimit))
+    assert property (@(posedge clk) disable iff (!rst_n)
+      run_length[bank] <= run_limit[last_served[bank]])
     else $error("subchannel %0d bank %0d run of %0d last places", Subch, bank, run_length[bank]);
 
     a_turn_base :
     assert property (@(posedge clk) disable iff (!rst_n)
-      run_length[bank] != '0 |-> turn_base[bank] == ((run_length[bank] < run_t'(RunLimit)) ?
+      run_length[bank] != '0 |-> turn_base[bank] == ((run_length[bank] < run_limit[last_served[bank]]) ?
       port_t'((int'(last_served[bank]) + NumAxiPorts - 1) % NumAxiPorts) : last_served[bank]))
     else $error("subchannel %0d bank %0d turn starts at the wrong port", Subch, bank);
   end

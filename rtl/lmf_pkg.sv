@@ -48,7 +48,7 @@ package lmf_pkg;
   localparam int unsigned BusyWidth = 8;
   localparam int unsigned BeatCountWidth = 9;
   localparam int unsigned NumClasses = 4;
-  // Last places of a full bank that one port may take in a row
+  // Last places of a full bank that one port may take in a row, per unit of weight
   localparam int unsigned BankTurnRun = 16;
 
   // Build configuration
