@@ -66,9 +66,9 @@ run-one:
 	@echo "test: $(TEST) seed $(SEED) build $(or $(BUILD),default)"
 	@$(call sim_test,$(TEST),$(SEED),$(or $(BUILD),default),$(OUT)/tests/$(TEST).$(SEED).$(or $(BUILD),default).log)
 
-# Unit benches of the scheduler, the ROB and the write buffer
+# Unit benches of the scheduler, the ROB, the write buffer and the RAM FIFO
 unit:
-	@for bench in sched rob wbuf; do \
+	@for bench in sched rob wbuf fifo_ram; do \
 	  $(call sim_unit,$${bench},$(SEED),$(OUT)/unit/$${bench}.$(SEED).log) || exit 1; \
 	done
 

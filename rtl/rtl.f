@@ -2,6 +2,7 @@ rtl/lmf_pkg.sv
 rtl/lmf_rst_sync.sv
 rtl/lmf_fifo.sv
 rtl/lmf_fifo_head.sv
+rtl/lmf_fifo_ram.sv
 rtl/lmf_free_list.sv
 rtl/lmf_credit_count.sv
 rtl/lmf_ram_1r1w.sv

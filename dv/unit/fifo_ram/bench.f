@@ -1,0 +1,1 @@
+dv/unit/fifo_ram/lmf_fifo_ram_tb.sv
