@@ -58,9 +58,6 @@ module lmf_axi_rd
   localparam int unsigned OutstandingWidth = $clog2(MaxBursts + 1);
   localparam int unsigned BurstQueueDepth = 4;
   localparam int unsigned QueueDepth = int'(Cfg.read_queue_depth);
-  // The registered head plus a tail rounded up to a power of two
-  localparam int unsigned QueueBits = (2 ** $clog2(QueueDepth - 1) + 1) * $bits(line_req_t);
-  localparam int unsigned QueueFlopBitsMax = 4096;
   localparam int unsigned LineBufferDepth = int'(Cfg.r_buffer_lines);
 
   typedef struct packed {
@@ -179,9 +176,11 @@ module lmf_axi_rd
   );
 
   assign run_memory = !run_error && !run_beyond;
-  // Stall on a full queue even when admission pops it this cycle, so that the
-  // admission decision stays off the split path.
-  assign advance = !burst_empty && !ring_full && !(run_memory && queue_full[run_subch]);
+  // Every queued line holds a ring slot until after it leaves its queue, so a
+  // queue as deep as the ring cannot be full while a slot is free. The
+  // splitter waits only for the ring, and one subchannel's lines never hold
+  // up the other's.
+  assign advance = !burst_empty && !ring_full;
   assign burst_done = advance && run_last;
 
   // Build the line request
@@ -210,9 +209,9 @@ module lmf_axi_rd
     ring_slot.no_line = !run_memory;
   end
 
-  // Refuse a read queue too large for flops, which belongs behind the RAM wrapper
-  if (QueueBits > QueueFlopBitsMax) begin : g_queue_too_large
-    $error("lmf_axi_rd: read queue of %0d bits is above %0d", QueueBits, QueueFlopBitsMax);
+  // Refuse a read queue shallower than the ring
+  if (QueueDepth < RingSlots) begin : g_queue_too_small
+    $error("lmf_axi_rd: read queue of %0d lines is below %0d ring slots", QueueDepth, RingSlots);
   end
 
   // Queue lines per subchannel
@@ -220,7 +219,7 @@ module lmf_axi_rd
     assign queue_push[subch] = advance && run_memory && run_subch == subch;
 
     // Register the head, because admission reads it on its longest path
-    lmf_fifo_head #(
+    lmf_fifo_ram #(
         .Depth (QueueDepth),
         .data_t(line_req_t)
     ) u_read_queue (
@@ -314,6 +313,9 @@ module lmf_axi_rd
 
   assert property (@(posedge clk) disable iff (!rst_n) ring_push |-> !ring_full)
   else $error("lmf_axi_rd: ring push while full");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_push & queue_full) == '0)
+  else $error("lmf_axi_rd: read queue full while the ring had a free slot");
 
   assert property (@(posedge clk) disable iff (!rst_n) rline_valid |-> !line_full)
   else $error("lmf_axi_rd: ROB sent a line without a credit");
