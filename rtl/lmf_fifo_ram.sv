@@ -35,36 +35,36 @@ module lmf_fifo_ram #(
   logic  [          PtrWidth-1:0] read_ptr;
   logic  [        CountWidth-1:0] ram_count;
   logic                           read_pending;
-  logic                           ram_idle;
   logic                           ram_write;
   logic                           ram_read;
   logic  [          RamWidth-1:0] ram_write_data;
   logic  [          RamWidth-1:0] ram_read_data;
   data_t                          ram_word;
 
-  data_t                          prefetch             [PrefetchDepth];
+  data_t                          prefetch       [PrefetchDepth];
   logic  [PrefetchCountWidth-1:0] prefetch_count;
   logic  [PrefetchCountWidth-1:0] prefetch_tail;
+  logic  [PrefetchCountWidth-1:0] second_index;
+  logic  [  PrefetchCountWidth:0] prefetch_next;
   logic                           prefetch_shift;
-  logic                           prefetch_room;
+  logic                           prefetch_first;
 
   logic                           push_direct;
-  logic                           incoming;
-  data_t                          incoming_data;
-  logic                           incoming_to_head;
-  logic                           incoming_to_prefetch;
+  logic                           first_valid;
+  data_t                          first_data;
+  logic                           second_valid;
 
   logic                           head_valid;
   data_t                          head;
   logic                           head_take;
+  logic                           head_fill;
 
   // Steer the push
-  // A push goes to the RAM whenever older entries are there or the prefetch
-  // stage is full by its registered count. The pop is left out so that it
-  // never reaches the RAM's write pins.
-  assign ram_idle = ram_count == '0 && !read_pending;
-  assign prefetch_room = prefetch_count != PrefetchCountWidth'(PrefetchDepth);
-  assign push_direct = push && ram_idle && prefetch_room;
+  // A push bypasses the RAM while the RAM holds nothing and the prefetch
+  // stage has room for it and for a word still being read. Only registered
+  // counts decide, so the pop never reaches the RAM's write pins.
+  assign push_direct = push && ram_count == '0 &&
+      prefetch_count + PrefetchCountWidth'(read_pending) < PrefetchCountWidth'(PrefetchDepth);
   assign ram_write = push && !push_direct;
 
   // Read ahead while the prefetch stage has room for the word
@@ -121,29 +121,34 @@ module lmf_fifo_ram #(
     end
   end
 
-  // Take the RAM word or the direct push, never both
-  assign incoming = read_pending || push_direct;
-  assign incoming_data = read_pending ? ram_word : push_data;
+  // Order the arriving word ahead of a direct push
+  assign first_valid = read_pending || push_direct;
+  assign first_data = read_pending ? ram_word : push_data;
+  assign second_valid = read_pending && push_direct;
 
   // Refill the head from the oldest entry behind it
   assign head_take = !head_valid || pop;
   assign prefetch_shift = head_take && prefetch_count != '0;
-  assign incoming_to_head = head_take && prefetch_count == '0 && incoming;
-  assign incoming_to_prefetch = incoming && !incoming_to_head;
+  assign head_fill = head_take && prefetch_count == '0;
+  assign prefetch_first = first_valid && !head_fill;
   assign prefetch_tail = prefetch_count - PrefetchCountWidth'(prefetch_shift);
+  assign second_index = prefetch_tail + PrefetchCountWidth'(prefetch_first);
+  assign prefetch_next = (PrefetchCountWidth + 1)'(second_index) + (PrefetchCountWidth + 1)'(second_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefetch_count <= '0;
     end else begin
-      prefetch_count <= prefetch_tail + PrefetchCountWidth'(incoming_to_prefetch);
+      prefetch_count <= PrefetchCountWidth'(prefetch_next);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < PrefetchDepth; index++) begin
-      if (incoming_to_prefetch && prefetch_tail == PrefetchCountWidth'(index)) begin
-        prefetch[index] <= incoming_data;
+      if (prefetch_first && prefetch_tail == PrefetchCountWidth'(index)) begin
+        prefetch[index] <= first_data;
+      end else if (second_valid && second_index == PrefetchCountWidth'(index)) begin
+        prefetch[index] <= push_data;
       end else if (prefetch_shift && index + 1 < PrefetchDepth) begin
         prefetch[index] <= prefetch[index+1];
       end
@@ -155,15 +160,15 @@ module lmf_fifo_ram #(
     if (!rst_n) begin
       head_valid <= 1'b0;
     end else if (head_take) begin
-      head_valid <= prefetch_count != '0 || incoming;
+      head_valid <= prefetch_count != '0 || first_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (prefetch_shift) begin
       head <= prefetch[0];
-    end else if (incoming_to_head) begin
-      head <= incoming_data;
+    end else if (head_fill && first_valid) begin
+      head <= first_data;
     end
   end
 
@@ -190,7 +195,7 @@ module lmf_fifo_ram #(
   else $error("lmf_fifo_ram: entries queued behind an empty head");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      incoming_to_prefetch |-> prefetch_tail < PrefetchCountWidth'(PrefetchDepth))
+      prefetch_next <= (PrefetchCountWidth + 1)'(PrefetchDepth))
   else $error("lmf_fifo_ram: prefetch stage overrun");
 
   assert property (@(posedge clk) disable iff (!rst_n) ram_count < CountWidth'(Depth))

@@ -7,6 +7,8 @@ module lmf_fifo_ram_tb;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned PhaseCycles = 4000;
   localparam int unsigned NumPhases = 6;
+  localparam int unsigned NumRandomPhases = 40;
+  localparam int unsigned RandomPhaseCycles = 500;
 
   logic                       clk;
   logic                       rst_n;
@@ -44,6 +46,7 @@ module lmf_fifo_ram_tb;
   int unsigned both_cycles = 0;
   int unsigned stream_pops = 0;
   int unsigned stream_cycles = 0;
+  int unsigned read_push_pop = 0;
 
   task automatic fail(string message);
     errors++;
@@ -92,6 +95,7 @@ module lmf_fifo_ram_tb;
       model.push_back(push_data);
       pushes++;
     end
+    if (u_dut.read_pending && push && pop) read_push_pop++;
     if (full) full_cycles++;
     if (push && pop) both_cycles++;
     #1;
@@ -143,6 +147,17 @@ module lmf_fifo_ram_tb;
       end
     end
 
+    // Random phases of random push and pop chances
+    for (int unsigned phase = 0; phase < NumRandomPhases; phase++) begin
+      int unsigned push_percent = $urandom_range(100, 10);
+      int unsigned pop_percent = $urandom_range(100, 10);
+      for (int unsigned cycle = 0; cycle < RandomPhaseCycles; cycle++) begin
+        step(push_percent, pop_percent);
+      end
+    end
+    $display("lmf_fifo_ram_tb: %0d random phases, %0d queued, %0d pushes, %0d pops so far",
+             NumRandomPhases, model.size(), pushes, pops);
+
     // Stream one push and one pop per cycle at every fill level
     for (int unsigned level = 0; level < Depth; level++) begin
       move_to(level);
@@ -165,10 +180,13 @@ module lmf_fifo_ram_tb;
     check_outputs();
 
     if (full_cycles == 0) fail("the queue never filled");
+    if (read_push_pop == 0) fail("no push and pop while a RAM word arrived");
     if (both_cycles < PhaseCycles)
       fail($sformatf("only %0d cycles pushed and popped", both_cycles));
     $display("lmf_fifo_ram_tb: %0d pushes, %0d pops, %0d cycles full, %0d with push and pop",
              pushes, pops, full_cycles, both_cycles);
+    $display("lmf_fifo_ram_tb: %0d cycles with a push and a pop as a RAM word arrived",
+             read_push_pop);
     if (errors == 0) begin
       $display("lmf_fifo_ram_tb: PASS");
     end else begin
