@@ -100,6 +100,38 @@ Line requests
   cycle that it admits it. A popped write line keeps its data and mask in the
   port through the next cycle, in which ``alloc`` names it.
 
+Port read path
+  Each AXI port holds its accepted bursts in a four-entry burst queue with a
+  registered head. The splitter walks the head burst one line per cycle,
+  maps the line to its subchannel and DRAM coordinates, takes the port's next
+  ring slot (``ring_next_slot``) and pushes the line request, which carries
+  that slot, into the read queue of its subchannel. A run answered with an
+  error takes a ring slot with ``no_line`` set and enters no queue. The
+  splitter stops only while the burst queue is empty or the ring is full.
+
+  Each read queue holds 64 lines, one for every ring slot, and elaboration
+  fails if ``read_queue_depth`` is below ``RingSlots``. A queued line owns its
+  ring slot from its push until its release, which comes after admission has
+  popped it, so a queue cannot be full while the ring has a free slot. A
+  subchannel whose queue is backed up therefore never holds up the port's
+  lines for the other subchannel. The ring order, per-ID order and the slot
+  carried by each line are those of the split. An assertion checks that no
+  push meets a full queue.
+
+  A queue of 64 requests is too large for flops, so each read queue is an
+  ``lmf_fifo_ram``. It keeps its entries in a 64-deep RAM behind the RAM
+  wrapper (two register-file macros, with the request padded to 128 bits),
+  with two prefetch flops and the registered head that admission reads in
+  front of it. A push into an empty queue reaches the head at the next edge,
+  as in the table of `Cycle numbering`_. A push is written into the RAM only
+  while the RAM holds entries, or while the prefetch stage has no room for
+  the push and a word being read. The RAM is read ahead whenever the prefetch
+  stage has room for the word, so the head is refilled at every pop and one
+  push and one pop per cycle are sustained. Both decisions use registered
+  counts only, which keeps admission's pop away from the RAM's pins. The RAM
+  never holds its full depth, so it is never read and written at one address
+  in one cycle.
+
 Lookup
   ``lookup`` is combinational in the admission cycle. ``lookup.valid`` means that
   admission commits this cycle, whatever the hazard outcome: admission needs a
