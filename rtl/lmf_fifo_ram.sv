@@ -206,12 +206,16 @@ module lmf_fifo_ram #(
   else $error("lmf_fifo_ram: RAM read and write of one address");
 
   // Check order and data against a queue of the pushed entries
+  // The check starts at the first reset, because a random start state can
+  // pop before any reset has cleared the queue.
   data_t expected[$];
+  bit    reset_seen = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expected.delete();
-    end else begin
+      reset_seen <= 1'b1;
+    end else if (reset_seen) begin
       if (pop) begin
         assert (expected.size() != 0 && pop_data == expected[0])
         else $error("lmf_fifo_ram: head out of order");
