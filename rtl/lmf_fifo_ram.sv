@@ -209,7 +209,10 @@ module lmf_fifo_ram #(
   // The check starts at the first reset, because a random start state can
   // pop before any reset has cleared the queue.
   data_t expected[$];
+  // The simulation-only checker starts cleared and is set by the first reset.
+  /* verilator lint_off PROCASSINIT */
   bit    reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
