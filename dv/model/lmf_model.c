@@ -286,6 +286,7 @@ int lmf_advance(int64_t cycle) {
     lmf_count_waits(lmf_state.now, (uint64_t)cycle);
     lmf_state.now = (uint64_t)cycle;
     errors += lmf_check_grants((uint64_t)cycle);
+    errors += lmf_check_overdue_reads((uint64_t)cycle);
   }
   return errors;
 }
@@ -1464,6 +1465,7 @@ int lmf_model_coh_rsp(int op, int tag, const uint32_t *data, int error, int64_t 
     errors += lmf_fail(cycle, "coherent", "tag %d error flag %d, expected %d", tag, !!error,
                        expected_error);
   errors += lmf_check_rsp_order(coh, (uint64_t)cycle);
+  errors += lmf_check_release(coh, (uint64_t)cycle);
 
   req->finished = 1;
   coh->acked = 1;
@@ -1589,5 +1591,10 @@ int lmf_model_final(int64_t cycle) {
            "held picks; %llu picks the rule would have held with REFRESH_AWARE clear\n",
            (unsigned long long)count->due_picks, (unsigned long long)count->due_unjudged,
            (unsigned long long)count->due_held, (unsigned long long)count->due_would_hold);
+  if (!lmf_state.quiet && !lmf_state.build_min)
+    printf("lmf_model: %llu coherent ReadData of returned lines timed against the release bound "
+           "of %d cycles, longest %llu\n",
+           (unsigned long long)count->releases_timed, LMF_COH_RELEASE_BOUND,
+           (unsigned long long)count->release_worst);
   return lmf_state.errors;
 }

@@ -146,15 +146,23 @@ int lmf_check_coh_reserve(int subch_index, const struct admit_check *check) {
 // ---------------------------------------------------------------------------
 // Coherent response order
 
-// Interface specification, Coherent port: read data goes ahead of acknowledgements. A read
-// counts as ready a fixed slack after its data came back, because the ROB's path to the
-// response port has no bound at the ports.
+// Tell whether a coherent read's line reached the ROB on a back-end return, the only arrival
+// that the ports show
+static int returned_read(const struct coh *coh) {
+  const struct req *req = &coh->req;
+  return !req->write && !req->dram.beyond && !req->forwarded && req->returned;
+}
+
+// Interface specification, Coherent port: read data goes ahead of acknowledgements. A returned
+// read is surely waiting once its release bound is reached. A forwarded read reaches the ROB
+// when the forward buffer writes it and an error answer beyond the capacity does not pass the
+// ROB, so the ports show neither; the model allows those its own slack.
 static uint64_t read_ready_cycle(const struct coh *coh) {
   const struct req *req = &coh->req;
   if (req->write || req->finished) return 0;
-  if (req->dram.beyond) return coh->cycle + LMF_COH_DATA_SLACK;
-  if (req->forwarded && req->picked) return req->pick_cycle + LMF_COH_DATA_SLACK;
-  if (req->returned) return req->return_cycle + LMF_COH_DATA_SLACK;
+  if (req->dram.beyond) return coh->cycle + LMF_COH_ANSWER_SLACK;
+  if (req->forwarded && req->picked) return req->pick_cycle + LMF_COH_ANSWER_SLACK;
+  if (req->returned) return req->return_cycle + LMF_COH_RELEASE_BOUND;
   return 0;
 }
 
@@ -183,10 +191,64 @@ int lmf_check_rsp_order(const struct coh *answered, uint64_t cycle) {
     uint64_t ready = read_ready_cycle(coh);
     if (coh == answered || !ready || ready > cycle) continue;
     return lmf_fail(cycle, "coherent",
-                    "WriteAck tag %d sent while ReadData tag %d (data back in cycle %llu) "
-                    "waits (Interface specification, Coherent port)",
+                    "WriteAck tag %d sent while ReadData tag %d (line in the ROB in cycle %llu "
+                    "at the latest) waits (Interface specification, Coherent port)",
                     answered->tag, coh->tag,
-                    (unsigned long long)(ready - LMF_COH_DATA_SLACK));
+                    (unsigned long long)(ready - (returned_read(coh) ? LMF_COH_RELEASE_BOUND
+                                                                       : LMF_COH_ANSWER_SLACK)));
   }
   return 0;
+}
+
+// Interface specification, Coherent port: a read whose line reaches the ROB in cycle t is
+// answered in cycles t + 1 to t + LMF_COH_RELEASE_BOUND, and returned lines leave in the order
+// of their returns, subchannel 0 first within a cycle
+int lmf_check_release(const struct coh *answered, uint64_t cycle) {
+  const struct req *req = &answered->req;
+  uint64_t delay;
+  int errors = 0;
+  if (!returned_read(answered)) return 0;
+  delay = cycle - req->return_cycle;
+  lmf_state.count.releases_timed++;
+  if (delay > lmf_state.count.release_worst) lmf_state.count.release_worst = delay;
+  if (cycle <= req->return_cycle)
+    errors += lmf_fail(cycle, "coherent",
+                       "ReadData tag %d sent in the cycle of its return (%llu) or before "
+                       "(Interface specification, Coherent port)",
+                       answered->tag, (unsigned long long)req->return_cycle);
+  else if (delay > LMF_COH_RELEASE_BOUND && !answered->late_flagged)
+    errors += lmf_fail(cycle, "coherent",
+                       "ReadData tag %d sent %llu cycles after its return in cycle %llu, bound %d "
+                       "(Interface specification, Coherent port)",
+                       answered->tag, (unsigned long long)delay,
+                       (unsigned long long)req->return_cycle, LMF_COH_RELEASE_BOUND);
+  for (const struct coh *coh = lmf_state.cohs; coh; coh = coh->all_next) {
+    const struct req *other = &coh->req;
+    if (coh == answered || other->finished || !returned_read(coh)) continue;
+    if (other->return_cycle > req->return_cycle) continue;
+    if (other->return_cycle == req->return_cycle && other->subch >= req->subch) continue;
+    errors += lmf_fail(cycle, "coherent",
+                       "ReadData tag %d (returned in cycle %llu, subch %d) sent ahead of tag %d "
+                       "(returned in cycle %llu, subch %d) (Interface specification, Coherent "
+                       "port)",
+                       answered->tag, (unsigned long long)req->return_cycle, req->subch, coh->tag,
+                       (unsigned long long)other->return_cycle, other->subch);
+  }
+  return errors;
+}
+
+// Flag each returned read still unanswered past its bound, once, as the cycle advances
+int lmf_check_overdue_reads(uint64_t cycle) {
+  int errors = 0;
+  for (struct coh *coh = lmf_state.cohs; coh; coh = coh->all_next) {
+    const struct req *req = &coh->req;
+    if (req->finished || coh->late_flagged || !returned_read(coh)) continue;
+    if (req->return_cycle + LMF_COH_RELEASE_BOUND >= cycle) continue;
+    coh->late_flagged = 1;
+    errors += lmf_fail(cycle, "coherent",
+                       "ReadData tag %d not sent %d cycles after its return in cycle %llu "
+                       "(Interface specification, Coherent port)",
+                       coh->tag, LMF_COH_RELEASE_BOUND, (unsigned long long)req->return_cycle);
+  }
+  return errors;
 }

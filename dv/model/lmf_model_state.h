@@ -18,7 +18,8 @@
 #define LMF_UNPIN_LAG 1
 #define LMF_URGENT_SLACK 2
 #define LMF_MODE_SLACK 4
-#define LMF_COH_DATA_SLACK 16
+#define LMF_COH_RELEASE_BOUND 40
+#define LMF_COH_ANSWER_SLACK 16
 #define LMF_RECENT_PICKS 16
 #define LMF_GRANT_CHECKS 8
 #define LMF_BE_CREDITS 16
@@ -128,6 +129,7 @@ struct coh {
   uint64_t cycle;
   int acked;
   int credit_freed;
+  int late_flagged;
   struct coh *all_prev;
   struct coh *all_next;
 };
@@ -271,6 +273,7 @@ struct counts {
   uint64_t mode_judged, mode_changes_judged, merges_due, forwards_due, grants_judged;
   uint64_t acks_judged, urgent_judged, marks, marked_picks, ar_quiesce;
   uint64_t due_picks, due_unjudged, due_held, due_would_hold;
+  uint64_t releases_timed, release_worst;
 };
 
 struct lmf_model_state {
@@ -357,6 +360,8 @@ int lmf_coh_credit_free(struct coh *coh, uint64_t cycle);
 int lmf_check_grants(uint64_t cycle);
 int lmf_check_coh_reserve(int subch_index, const struct admit_check *check);
 int lmf_check_rsp_order(const struct coh *answered, uint64_t cycle);
+int lmf_check_release(const struct coh *answered, uint64_t cycle);
+int lmf_check_overdue_reads(uint64_t cycle);
 int lmf_rob_held_lower(const struct subch_state *subch, int source, const struct req *skip,
                        uint64_t cycle);
 

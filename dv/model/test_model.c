@@ -430,9 +430,12 @@ static void test_flow_rules(void) {
   EXPECT(lmf_model_coh_credit(1, 0, 1, 101) == 0);
   EXPECT(lmf_model_coh_credit(2, 0, 1, 102) == 1);
 
-  // A WriteAck owed for fewer than 8 cycles while a ReadData has long been
-  // ready, then one owed for 8 cycles or more
-  for (int wait = 4; wait <= 8; wait += 4) {
+  // A WriteAck owed for fewer than 8 cycles while a ReadData has reached its
+  // release bound, one sent the cycle before the bound, and one owed for 8
+  // cycles or more
+  for (int trial = 0; trial < 3; trial++) {
+    int wait = trial == 2 ? 8 : 4;
+    int ack = trial == 1 ? 159 : 160;
     lmf_model_init(0, 12);
     for (int grant = 0; grant < 2; grant++) lmf_model_coh_credit(1, 0, 0, 90 + grant);
     pattern(bytes, 0x33);
@@ -446,9 +449,9 @@ static void test_flow_rules(void) {
     lmf_model_be_ret(0, 0, full.data, 0, 120);
     pattern(bytes, 0x33);
     fill(&full, bytes, ~0ull);
-    lmf_model_coh_req(LMF_COH_WRITE_FULL, 2, LINE + 2, full.data, full.mask, 144);
-    lmf_model_admit(0, 1, LMF_CLASS_COH, 3, LINE + 2, 1, 0, 0, 0, 0, 2, 146);
-    EXPECT(lmf_model_coh_rsp(LMF_COH_WRITE_ACK, 2, zero.data, 0, 146 + wait) == (wait < 8));
+    lmf_model_coh_req(LMF_COH_WRITE_FULL, 2, LINE + 2, full.data, full.mask, ack - wait - 2);
+    lmf_model_admit(0, 1, LMF_CLASS_COH, 3, LINE + 2, 1, 0, 0, 0, 0, 2, ack - wait);
+    EXPECT(lmf_model_coh_rsp(LMF_COH_WRITE_ACK, 2, zero.data, 0, ack) == (trial == 0));
   }
 
   // Pass a complete write with a second write, its bank busy and then ready
@@ -950,6 +953,93 @@ static void test_due_refresh(void) {
   lmf_model_quiet(0);
 }
 
+// Three coherent reads on two subchannels, returned in cycles 138 and 140
+static const uint64_t release_lines[3] = {LINE, LINE + 0x80, LINE + 1};
+static const int64_t release_returns[3] = {140, 138, 140};
+
+static void release_setup(struct line_words data[3]) {
+  struct line_words zero;
+  struct lmf_map map;
+  struct lmf_dram dram[3];
+  memset(&zero, 0, sizeof(zero));
+  lmf_map_default(&map);
+  lmf_model_init(0, 16);
+  for (int grant = 0; grant < 2; grant++) lmf_model_coh_credit(3, 0, 0, 90 + grant);
+  for (int read = 0; read < 3; read++) {
+    lmf_map_line(&map, release_lines[read], &dram[read]);
+    memset(&data[read], 0, sizeof(data[read]));
+    for (int k = 0; k < 64; k++)
+      data[read].data[k / 4] |= (uint32_t)lmf_init_byte(lmf_dram_key(&dram[read]), k)
+                                << (8 * (k % 4));
+    lmf_model_coh_req(LMF_COH_READ_LINE, 1 + read, (int64_t)release_lines[read], zero.data,
+                      zero.mask, 100 + read);
+  }
+  for (int read = 0; read < 3; read++) {
+    int subch = dram[read].subch;
+    lmf_model_admit(subch, read, LMF_CLASS_COH, 3, (int64_t)release_lines[read], 0, 0, 0, 0,
+                    read + 64 * subch, 1 + read, 102 + read);
+  }
+  for (int read = 0; read < 3; read++) {
+    int subch = dram[read].subch;
+    lmf_model_pick(subch, read, LMF_TIER_COH, 0, 0, 110 + 10 * read);
+    lmf_model_be_cmd(subch, 0, dram[read].rank, dram[read].bank_group, dram[read].bank,
+                     (int)dram[read].row, dram[read].column, read + 64 * subch, 0, 0, zero.data,
+                     zero.mask, 110 + 10 * read);
+  }
+  lmf_model_be_ret(0, 1, data[1].data, 0, release_returns[1]);
+  lmf_model_be_ret(0, 0, data[0].data, 0, release_returns[0]);
+  lmf_model_be_ret(1, 66, data[2].data, 0, release_returns[2]);
+}
+
+// Answer the three reads in the given order and cycles, and count the faults
+static int release_run(const int order[3], const int64_t cycles[3]) {
+  struct line_words data[3];
+  int errors = 0;
+  release_setup(data);
+  if (lmf_model_error_count() != 0) return -1;
+  for (int i = 0; i < 3; i++)
+    errors += lmf_model_coh_rsp(LMF_COH_READ_DATA, 1 + order[i], data[order[i]].data, 0,
+                                cycles[i]);
+  lmf_model_final(400);
+  return errors == lmf_model_error_count() ? errors : -1;
+}
+
+// Coherent release bound and the order of returned lines
+static void test_release(void) {
+  static const int in_order[3] = {1, 0, 2};
+  static const int early_first[3] = {0, 1, 2};
+  static const int subch_swapped[3] = {1, 2, 0};
+  static const int64_t prompt[3] = {150, 151, 152};
+  static const int64_t last_cycle[3] = {150, 151, 180};
+  static const int64_t one_late[3] = {150, 151, 181};
+  static const int64_t at_return[3] = {138, 151, 152};
+
+  printf("test_model: coherent release bound and order\n");
+  lmf_model_quiet(1);
+  EXPECT(release_run(in_order, prompt) == 0);
+  EXPECT(release_run(in_order, last_cycle) == 0);
+  EXPECT(release_run(in_order, one_late) == 1);
+  EXPECT(release_run(early_first, prompt) == 1);
+  EXPECT(release_run(subch_swapped, prompt) == 1);
+  EXPECT(release_run(in_order, at_return) == 1);
+
+  // A read never answered is flagged once as the cycles pass
+  {
+    struct line_words data[3];
+    release_setup(data);
+    lmf_model_coh_rsp(LMF_COH_READ_DATA, 2, data[1].data, 0, 150);
+    lmf_model_coh_rsp(LMF_COH_READ_DATA, 1, data[0].data, 0, 151);
+    lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 180);
+    EXPECT(lmf_model_error_count() == 0);
+    lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 181);
+    EXPECT(lmf_model_error_count() == 1);
+    lmf_model_be_evt(0, 1, 0, 0, 0, 0, 0, 190);
+    lmf_model_coh_rsp(LMF_COH_READ_DATA, 3, data[2].data, 0, 200);
+    EXPECT(lmf_model_error_count() == 1);
+  }
+  lmf_model_quiet(0);
+}
+
 int main(void) {
   test_map();
   test_pattern();
@@ -960,6 +1050,7 @@ int main(void) {
   test_reset();
   test_order_rules();
   test_flow_rules();
+  test_release();
   test_mode_rules();
   test_admission_rules();
   test_marks();
