@@ -284,6 +284,7 @@ int lmf_advance(int64_t cycle) {
   if ((uint64_t)cycle > lmf_state.now) {
     errors = end_cycle(lmf_state.now);
     lmf_count_waits(lmf_state.now, (uint64_t)cycle);
+    lmf_count_ack_timer(lmf_state.now, (uint64_t)cycle);
     lmf_state.now = (uint64_t)cycle;
     errors += lmf_check_grants((uint64_t)cycle);
     errors += lmf_check_overdue_reads((uint64_t)cycle);
@@ -387,6 +388,7 @@ void lmf_model_reset(int64_t cycle) {
   lmf_advance(cycle);
   lmf_state.count.resets++;
   lmf_state.refresh_aware = 0;
+  lmf_state.ack_timer = 0;
   lmf_state.ctrl_quiesce = 0;
   lmf_state.ctrl_quiesce_before = 0;
   lmf_state.ctrl_quiesce_cycle = (uint64_t)cycle;
@@ -1466,6 +1468,7 @@ int lmf_model_coh_rsp(int op, int tag, const uint32_t *data, int error, int64_t 
                        expected_error);
   errors += lmf_check_rsp_order(coh, (uint64_t)cycle);
   errors += lmf_check_release(coh, (uint64_t)cycle);
+  if (op == LMF_COH_WRITE_ACK) lmf_note_ack_sent((uint64_t)cycle);
 
   req->finished = 1;
   coh->acked = 1;

@@ -176,17 +176,39 @@ static uint64_t ack_owed_cycle(const struct coh *coh) {
   return 0;
 }
 
-// A WriteAck may pass waiting read data once some WriteAck has waited
-// LMF_ACK_PASS_WAIT cycles (Interface specification, Coherent port)
+// A WriteAck may pass waiting read data once the one timer has counted
+// LMF_ACK_PASS_WAIT cycles with WriteAcks owed and none sent since the last
+// WriteAck (Interface specification, Coherent port)
 #define LMF_ACK_PASS_WAIT 8
+
+// Count the cycles from one cycle up to another, the first left out when a
+// WriteAck was sent in it
+void lmf_count_ack_timer(uint64_t from, uint64_t to) {
+  for (uint64_t cycle = from; cycle < to; cycle++) {
+    int owed = 0;
+    if (lmf_state.ack_sent_cycle == cycle && cycle != 0) continue;
+    for (const struct coh *coh = lmf_state.cohs; coh && !owed; coh = coh->all_next) {
+      uint64_t first = ack_owed_cycle(coh);
+      owed = first && first <= cycle;
+    }
+    if (!owed) continue;
+    lmf_state.ack_timer++;
+    if (lmf_state.ack_timer >= LMF_ACK_PASS_WAIT) {
+      lmf_state.ack_timer = LMF_ACK_PASS_WAIT;
+      return;
+    }
+  }
+}
+
+void lmf_note_ack_sent(uint64_t cycle) {
+  lmf_state.ack_timer = 0;
+  lmf_state.ack_sent_cycle = cycle;
+}
 
 int lmf_check_rsp_order(const struct coh *answered, uint64_t cycle) {
   if (!answered->req.write || answered->req.dram.beyond) return 0;
   lmf_state.count.acks_judged++;
-  for (const struct coh *coh = lmf_state.cohs; coh; coh = coh->all_next) {
-    uint64_t owed = ack_owed_cycle(coh);
-    if (owed && owed + LMF_ACK_PASS_WAIT <= cycle) return 0;
-  }
+  if (lmf_state.ack_timer >= LMF_ACK_PASS_WAIT) return 0;
   for (const struct coh *coh = lmf_state.cohs; coh; coh = coh->all_next) {
     uint64_t ready = read_ready_cycle(coh);
     if (coh == answered || !ready || ready > cycle) continue;

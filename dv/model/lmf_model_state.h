@@ -302,6 +302,8 @@ struct lmf_model_state {
   int idle_reported;
   int quiesce_seen;
   uint64_t quiesce_cycle;
+  uint64_t ack_timer;
+  uint64_t ack_sent_cycle;
   int ctrl_quiesce;
   int ctrl_quiesce_before;
   uint64_t ctrl_quiesce_cycle;
@@ -362,6 +364,8 @@ int lmf_check_coh_reserve(int subch_index, const struct admit_check *check);
 int lmf_check_rsp_order(const struct coh *answered, uint64_t cycle);
 int lmf_check_release(const struct coh *answered, uint64_t cycle);
 int lmf_check_overdue_reads(uint64_t cycle);
+void lmf_count_ack_timer(uint64_t from, uint64_t to);
+void lmf_note_ack_sent(uint64_t cycle);
 int lmf_rob_held_lower(const struct subch_state *subch, int source, const struct req *skip,
                        uint64_t cycle);
 

@@ -454,6 +454,26 @@ static void test_flow_rules(void) {
     EXPECT(lmf_model_coh_rsp(LMF_COH_WRITE_ACK, 2, zero.data, 0, ack) == (trial == 0));
   }
 
+  // A WriteAck sent restarts the one timer, so a second WriteAck owed for
+  // nine cycles may not pass the read four cycles later
+  lmf_model_init(0, 17);
+  for (int grant = 0; grant < 3; grant++) lmf_model_coh_credit(1, 0, 0, 90 + grant);
+  lmf_model_coh_req(LMF_COH_READ_LINE, 1, LINE, zero.data, zero.mask, 100);
+  lmf_model_admit(0, 0, LMF_CLASS_COH, 3, LINE, 0, 0, 0, 0, 0, 1, 102);
+  lmf_model_pick(0, 0, LMF_TIER_COH, 0, 0, 110);
+  lmf_model_be_cmd(0, 0, 0, 2, 0, 0, 0, 0, 0, 0, zero.data, zero.mask, 110);
+  for (int k = 0; k < 64; k++) bytes[k] = lmf_init_byte(2ull << 26, k);
+  fill(&full, bytes, 0);
+  lmf_model_be_ret(0, 0, full.data, 0, 120);
+  pattern(bytes, 0x33);
+  fill(&full, bytes, ~0ull);
+  lmf_model_coh_req(LMF_COH_WRITE_FULL, 2, LINE + 2, full.data, full.mask, 148);
+  lmf_model_coh_req(LMF_COH_WRITE_FULL, 3, LINE + 4, full.data, full.mask, 149);
+  lmf_model_admit(0, 1, LMF_CLASS_COH, 3, LINE + 2, 1, 0, 0, 0, 0, 2, 150);
+  lmf_model_admit(0, 2, LMF_CLASS_COH, 3, LINE + 4, 1, 0, 0, 0, 0, 3, 151);
+  EXPECT(lmf_model_coh_rsp(LMF_COH_WRITE_ACK, 2, zero.data, 0, 155) == 0);
+  EXPECT(lmf_model_coh_rsp(LMF_COH_WRITE_ACK, 3, zero.data, 0, 160) == 1);
+
   // Pass a complete write with a second write, its bank busy and then ready
   pattern(bytes, 0x44);
   fill(&full, bytes, ~0ull);
