@@ -89,6 +89,7 @@ package lmf_tests_pkg;
   `include "quiesce_wait_data.svh"
   `include "wr_admit_order.svh"
   `include "wr_decerr_mixed.svh"
+  `include "lmf_bank_turns.svh"
   `include "refresh_sb_base.svh"
   `include "refresh_sb.svh"
   `include "refresh_sb_busy.svh"

@@ -11,6 +11,7 @@ class refresh_sb_stream_test extends refresh_sb_base;
   int bank;
   int row;
   bit feeding;
+  bank_turn_check turns;
 
   function new();
     name   = "refresh_sb_stream";
@@ -113,6 +114,17 @@ class refresh_sb_stream_test extends refresh_sb_base;
     end
   endtask
 
+  // Reserve ROB lines for ports 0 and 1 so that the ROB line rule never
+  // refuses their heads, which leaves the turns at the bank's last place to
+  // judge with equal weights and no token buckets
+  task reserve_rob_lines(lmf_env env);
+    bit reached;
+    quiesce_and_idle(env, csr, 2000, name, reached);
+    if (reached) csr.write(env, 12'h148, 32'h00041010);
+    csr.write(env, CsrCtrl, 32'h0);
+    $display("[%0d] %s: ROB reserves 16, 16 and 4 lines", env.cycle(), name);
+  endtask
+
   virtual task sb_body(lmf_env env);
     subch = $urandom_range(NumSubch - 1);
     bank = $urandom_range(NumBanks - 1);
@@ -121,6 +133,11 @@ class refresh_sb_stream_test extends refresh_sb_base;
     $display("[%0d] %s: subch %0d, bank %0d of set %0d, row %0h", env.cycle(), name, subch, bank,
              set, row);
     place_only(env);
+    reserve_rob_lines(env);
+    turns = new(env, name, subch, bank, 3'b011);
+    turns.load(csr);
+    turns.run();
+    turns.start_count();
     feeding = 1;
     fork
       feed(env);
@@ -131,6 +148,9 @@ class refresh_sb_stream_test extends refresh_sb_base;
     end
     feeding = 0;
     drain(env, 10000, name);
+    turns.stop();
+    turns.report("");
+    if (turns.turns_judged == 0) error($sformatf("%s: no turn at the last place judged", name));
     if (tally.forced_total(env) != 0) begin
       error($sformatf("%s: %0d refreshes forced", name, tally.forced_total(env)));
     end
