@@ -90,6 +90,7 @@ package lmf_tests_pkg;
   `include "wr_admit_order.svh"
   `include "wr_decerr_mixed.svh"
   `include "lmf_bank_turns.svh"
+  `include "bank_share.svh"
   `include "refresh_sb_base.svh"
   `include "refresh_sb.svh"
   `include "refresh_sb_busy.svh"
@@ -464,6 +465,10 @@ package lmf_tests_pkg;
       end
       "refresh_sb_stream": begin
         refresh_sb_stream_test test = new();
+        return test;
+      end
+      "bank_share": begin
+        bank_share_test test = new();
         return test;
       end
       "refresh_sb_pipeline": begin
