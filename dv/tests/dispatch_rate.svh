@@ -4,6 +4,7 @@ class dispatch_rate_test extends lmf_test;
   int  warmup = 2000;
   int  window = 10000;
   real target = 0.97;
+  bit  one_id = 0;
 
   function new();
     name   = "dispatch_rate";
@@ -23,8 +24,9 @@ class dispatch_rate_test extends lmf_test;
       env.backend[subch].latency_min = 10;
       env.backend[subch].latency_max = 40;
     end
-    $display("dispatch_rate: credit delay 1 to 2, bank busy 4 plus 4 on a row miss");
-    $display("dispatch_rate: read latency 10 to 40 cycles");
+    $display("%s: credit delay 1 to 2, bank busy 4 plus 4 on a row miss", name);
+    $display("%s: read latency 10 to 40 cycles", name);
+    if (one_id) $display("%s: one AXI ID per port", name);
   endfunction
 
   // Keep every port's AR queue full for the whole window
@@ -33,6 +35,7 @@ class dispatch_rate_test extends lmf_test;
       foreach (env.master[port]) begin
         while (env.master[port].ar_queued < 16) begin
           axi_burst b = gen.single_line(gen.random_line());
+          if (one_id) b.id = '0;
           b.delay = 0;
           env.master[port].read(b);
         end
@@ -45,29 +48,29 @@ class dispatch_rate_test extends lmf_test;
   function void report_admission(lmf_env env, int subch, longint unsigned admitted);
     longint unsigned idle = 0;
     if (env.probe == null || env.probe.present !== 1'b1) begin
-      error("dispatch_rate: no probe of admission in this build of the bench");
+      error({name, ": no probe of admission in this build of the bench"});
       return;
     end
     for (int cause = 0; cause < lmf_env::NumIdleCauses; cause++) begin
       idle += env.admit_idle[subch][cause];
     end
-    $display("dispatch_rate: subch %0d offered %0d lines by the splitters", subch,
+    $display("%s: subch %0d offered %0d lines by the splitters", name, subch,
              env.lines_offered[subch]);
-    $display("dispatch_rate: subch %0d admitted nothing in %0d cycles: no head %0d,", subch, idle,
+    $display("%s: subch %0d admitted nothing in %0d cycles: no head %0d,", name, subch, idle,
              env.admit_idle[subch][lmf_env::IdleNoHead]);
-    $display("dispatch_rate: subch %0d   no free entry %0d, class %0d, ROB line %0d,", subch,
+    $display("%s: subch %0d   no free entry %0d, class %0d, ROB line %0d,", name, subch,
              env.admit_idle[subch][lmf_env::IdleNoEntry], env.admit_idle[subch][lmf_env::IdleClass],
              env.admit_idle[subch][lmf_env::IdleRobLine]);
-    $display("dispatch_rate: subch %0d   bank cap %0d, other %0d", subch,
+    $display("%s: subch %0d   bank cap %0d, other %0d", name, subch,
              env.admit_idle[subch][lmf_env::IdleBankCap],
              env.admit_idle[subch][lmf_env::IdleOther]);
-    $display("dispatch_rate: subch %0d read head refused by the ROB line rule in %0d cycles",
+    $display("%s: subch %0d read head refused by the ROB line rule in %0d cycles", name,
              subch, env.rob_line_refused[subch]);
 
     // The admission event trails the commit by one cycle
     if (idle + admitted > window + 1 || idle + admitted + 1 < window) begin
       error($sformatf(
-            "dispatch_rate: subch %0d %0d idle and %0d admitting cycles in %0d",
+            "%s: subch %0d %0d idle and %0d admitting cycles in %0d", name,
             subch,
             idle,
             admitted,
@@ -96,34 +99,43 @@ class dispatch_rate_test extends lmf_test;
     // Report the rate and where the cycles without a pick went
     foreach (env.picks[subch]) begin
       rate = real'(env.picks[subch] - env.window_picks[subch]) / real'(window);
-      $display("dispatch_rate: subch %0d %0.3f picks per cycle over %0d cycles, target %0.2f",
+      $display("%s: subch %0d %0.3f picks per cycle over %0d cycles, target %0.2f", name,
                subch, rate, window, target);
-      $display("dispatch_rate: subch %0d without a pick: %0d cycles short of credit,", subch,
+      $display("%s: subch %0d without a pick: %0d cycles short of credit,", name, subch,
                env.no_pick_no_credit[subch]);
-      $display("dispatch_rate: subch %0d   %0d with an empty pool, %0d with entries waiting",
+      $display("%s: subch %0d   %0d with an empty pool, %0d with entries waiting", name,
                subch, env.no_pick_pool_empty[subch], env.no_pick_waiting[subch]);
-      $display("dispatch_rate: subch %0d   %0d of them with an entry on a free bank", subch,
+      $display("%s: subch %0d   %0d of them with an entry on a free bank", name, subch,
                env.no_pick_bank_ready[subch]);
       foreach (env.master[port]) begin
-        $display("dispatch_rate: subch %0d port %0d holds %0.1f ROB lines, reserve %0d, cap %0d",
+        $display("%s: subch %0d port %0d holds %0.1f ROB lines, reserve %0d, cap %0d", name,
                  subch, port, real'(env.rob_held_sum[port][subch]) / real'(window),
                  admit.rob_reserve[port], admit.rob_cap[port]);
       end
-      $display("dispatch_rate: subch %0d holds %0.1f entries on average", subch,
+      $display("%s: subch %0d holds %0.1f entries on average", name, subch,
                real'(env.pending_sum[subch]) / real'(window));
       report_admission(env, subch, env.admits[subch] - admits_before[subch]);
       if (rate < target) begin
-        error($sformatf("dispatch_rate: subch %0d at %0.3f, below %0.2f", subch, rate, target));
+        error($sformatf("%s: subch %0d at %0.3f, below %0.2f", name, subch, rate, target));
       end
     end
     foreach (env.master[port]) begin
-      $display("dispatch_rate: port %0d splitter stalled on a full queue %0d and %0d cycles", port,
+      $display("%s: port %0d splitter stalled on a full queue %0d and %0d cycles", name, port,
                env.split_queue_full[port][0], env.split_queue_full[port][1]);
-      $display("dispatch_rate: port %0d   on a full ring %0d cycles, burst table full %0d cycles",
+      $display("%s: port %0d   on a full ring %0d cycles, burst table full %0d cycles", name,
                port, env.split_ring_full[port], env.burst_table_full[port]);
-      $display("dispatch_rate: port %0d   ring slots busy %0.1f on average, %0d at most", port,
+      $display("%s: port %0d   ring slots busy %0.1f on average, %0d at most", name, port,
                real'(env.ring_busy_sum[port]) / real'(window), env.ring_busy_peak[port]);
     end
-    env.wait_quiet(20000, "dispatch_rate");
+    env.wait_quiet(20000, name);
   endtask
+endclass
+
+// The same with one AXI ID per port, so that R order, not the ring, limits
+// how far a port's lines for one subchannel run ahead
+class dispatch_rate_one_id_test extends dispatch_rate_test;
+  function new();
+    name = "dispatch_rate_one_id";
+    one_id = 1;
+  endfunction
 endclass

@@ -159,6 +159,10 @@ package lmf_tests_pkg;
         dispatch_rate = new();
         return dispatch_rate;
       end
+      "dispatch_rate_one_id": begin
+        dispatch_rate_one_id_test test = new();
+        return test;
+      end
       "rob_limits": begin
         rob_limits = new();
         return rob_limits;
