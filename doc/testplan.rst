@@ -212,58 +212,61 @@ Quiet                           A burst is still outstanding at the end of a
 Tests
 -----
 
-==================  =============================================  ===========================================
-Test                Stimulus                                       Checks and measures
-==================  =============================================  ===========================================
-rd_smoke            Single-line reads, first on each port          Data, responses, one burst at a time
-                    alone, then on all three
-rd_random           400 random bursts per port: INCR and WRAP,     Data and order with RREADY at 90%
-                    SIZE 1 to 64 bytes, unaligned INCR starts,
-                    IDs 0 to 7, non-modifiable bursts
-rd_narrow_wrap      Every SIZE below 64 bytes with LEN x SIZE      Data and RLAST of WRAP bursts that leave
-                    above 64 bytes, every aligned start,           their first line and request it twice
-                    three rounds
-rd_backpressure     Random bursts with RREADY high 10% of the      R stays stable and in order under stalls
-                    time
-be_credit_starve    Random bursts, credits returned after 40       No command without a credit
-                    to 200 cycles
-refresh             Random bursts with refresh on                  Commands delayed by refresh, and at least
-                                                                   one per subchannel
-rd_errors           Random bursts mixed with FIXED, illegal        SLVERR for the whole burst, DECERR per
-                    WRAP length or alignment, INCR across 4 KB,    line beyond capacity, OKAY for exclusive
-                    SIZE 128 bytes, lines beyond capacity and      reads, SLVERR on returns with the error
-                    exclusive reads; 5% of returns with error      flag
-rd_burst_forms      INCR, WRAP and FIXED bursts of every SIZE      Data, and SLVERR for FIXED and for SIZE
-                    from 1 to 128 bytes, WRAP with every legal     128 bytes, with every burst answered
-                    length, two rounds on random ports
-reset_mid_traffic   Four resets of 1 to 12 cycles with at least    Every read after reset answered, no stale
-                    12 reads in the back ends, back ends           return delivered as data, outputs low
-                    finishing or dropping; reads offered from      from the assertion on, a read offered
-                    the first cycle after each reset               in the first cycle the ports open
-idle_latency        24 single reads into an idle block             Cycles from AR handshake to the edge the
-                                                                   back end samples the command; fails above 6
-dispatch_rate       Single-line reads on random lines, IDs 0       Picks per subchannel per cycle over 10,000
-                    to 255, all ports saturating; seeds 1 to 20    cycles after 2,000 of warm-up; fails when
-                    per build                                      either subchannel is below 0.97
-rob_limits          Port 2 fills one bank per subchannel to        Every read answered. The lines each port
-                    the bank cap with the banks slowed to 120      holds in its own half when its older line
-                    cycles. Ports 0 and 1, one ID each, read       is admitted are printed (design review
-                    one line of the capped bank in the other       finding 5)
-                    subchannel, then 70 in their own; three
-                    rounds
-rob_reserve_one     Reserves of 1 (4 for port 1 in the min         Port 2 holds exactly its reserve plus the
-                    build), port 2 capped at every AXI line and    shared part of half 0, both older reads
-                    holding all it may of half 0 behind a          admitted within 300 cycles, every read
-                    stalled R channel; ports 0 and 1 each read     answered in ID order within 6,000 cycles
-                    both halves with one ID, in opposite order     (ordering cases table)
-rob_slow_line       Port 0 reads one line of ID A that the back    More than 64 bursts answered while A is
-                    end returns after 5,000 cycles, then 200       outstanding (more than the port's 64 ring
-                    single-line reads of other IDs on other        slots), and A answered ahead of the later
-                    banks with two later reads of ID A among       reads of ID A
-                    them
-random_start        Random register contents at start, then        Every control output known from the first
-                    random reads and a second reset                reset on, and traffic answered
-==================  =============================================  ===========================================
+====================  =============================================  ===========================================
+Test                  Stimulus                                       Checks and measures
+====================  =============================================  ===========================================
+rd_smoke              Single-line reads, first on each port          Data, responses, one burst at a time
+                      alone, then on all three
+rd_random             400 random bursts per port: INCR and WRAP,     Data and order with RREADY at 90%
+                      SIZE 1 to 64 bytes, unaligned INCR starts,
+                      IDs 0 to 7, non-modifiable bursts
+rd_narrow_wrap        Every SIZE below 64 bytes with LEN x SIZE      Data and RLAST of WRAP bursts that leave
+                      above 64 bytes, every aligned start,           their first line and request it twice
+                      three rounds
+rd_backpressure       Random bursts with RREADY high 10% of the      R stays stable and in order under stalls
+                      time
+be_credit_starve      Random bursts, credits returned after 40       No command without a credit
+                      to 200 cycles
+refresh               Random bursts with refresh on                  Commands delayed by refresh, and at least
+                                                                     one per subchannel
+rd_errors             Random bursts mixed with FIXED, illegal        SLVERR for the whole burst, DECERR per
+                      WRAP length or alignment, INCR across 4 KB,    line beyond capacity, OKAY for exclusive
+                      SIZE 128 bytes, lines beyond capacity and      reads, SLVERR on returns with the error
+                      exclusive reads; 5% of returns with error      flag
+rd_burst_forms        INCR, WRAP and FIXED bursts of every SIZE      Data, and SLVERR for FIXED and for SIZE
+                      from 1 to 128 bytes, WRAP with every legal     128 bytes, with every burst answered
+                      length, two rounds on random ports
+reset_mid_traffic     Four resets of 1 to 12 cycles with at least    Every read after reset answered, no stale
+                      12 reads in the back ends, back ends           return delivered as data, outputs low
+                      finishing or dropping; reads offered from      from the assertion on, a read offered
+                      the first cycle after each reset               in the first cycle the ports open
+idle_latency          24 single reads into an idle block             Cycles from AR handshake to the edge the
+                                                                     back end samples the command; fails above 6
+dispatch_rate         Single-line reads on random lines, IDs 0       Picks per subchannel per cycle over 10,000
+                      to 255, all ports saturating; seeds 1 to 20    cycles after 2,000 of warm-up; fails when
+                      per build                                      either subchannel is below 0.97
+dispatch_rate_one_id  As ``dispatch_rate`` with ID 0 on every read,  As ``dispatch_rate``, with the same
+                      so each port returns its data in AR order;     figures
+                      seeds 1 to 20 per build
+rob_limits            Port 2 fills one bank per subchannel to        Every read answered. The lines each port
+                      the bank cap with the banks slowed to 120      holds in its own half when its older line
+                      cycles. Ports 0 and 1, one ID each, read       is admitted are printed (design review
+                      one line of the capped bank in the other       finding 5)
+                      subchannel, then 70 in their own; three
+                      rounds
+rob_reserve_one       Reserves of 1 (4 for port 1 in the min         Port 2 holds exactly its reserve plus the
+                      build), port 2 capped at every AXI line and    shared part of half 0, both older reads
+                      holding all it may of half 0 behind a          admitted within 300 cycles, every read
+                      stalled R channel; ports 0 and 1 each read     answered in ID order within 6,000 cycles
+                      both halves with one ID, in opposite order     (ordering cases table)
+rob_slow_line         Port 0 reads one line of ID A that the back    More than 64 bursts answered while A is
+                      end returns after 5,000 cycles, then 200       outstanding (more than the port's 64 ring
+                      single-line reads of other IDs on other        slots), and A answered ahead of the later
+                      banks with two later reads of ID A among       reads of ID A
+                      them
+random_start          Random register contents at start, then        Every control output known from the first
+                      random reads and a second reset                reset on, and traffic answered
+====================  =============================================  ===========================================
 
 Besides the rate, ``dispatch_rate`` sorts the cycles without a pick into
 those short of a back-end credit, those with an empty pool and those with
@@ -284,6 +287,11 @@ cap and other (a QoS hold). Per port it prints the splitter's stalls on a
 full queue and on a full ring, the cycles with a full burst table and the
 ring slots in use. The test fails when the probes are missing or when the
 idle and admitting cycles do not add up to the window.
+
+With one ID per port, a port's R data leaves in AR order, so lines that come
+back early wait in the ROB for the older ones. The ROB's AXI lines, not the
+port's 64 ring slots, then limit how far one subchannel's lines run ahead of
+the other's (Interface specification, AXI ports, Bursts and line requests).
 
 The ``random_start`` test needs the simulator to start the design from random
 two-state contents, so the make target adds that option for it.
@@ -685,7 +693,19 @@ specification asks of a home node:
 Each request and response is passed to the reference model, which checks the
 ReadData bytes against the newest write admitted before the read, the error
 flag and zero data of a line beyond capacity, and that a response comes after
-its admission. A dropped request is not passed to the model, so its admission
+its admission. In every test of the default build the model also applies the
+release rule of the interface specification (Coherent port) to each coherent
+read whose line came back on ``be_ret`` in cycle t. Its ReadData must be on
+``coh_rsp`` in one of the cycles t + 1 to t + 40, and it must not go ahead of
+a line that came back earlier, or in the same cycle on subchannel 0. A read
+still unanswered after t + 40 is an error even if it is never answered. A
+WriteAck sent while such a read has reached t + 40 unanswered is an error
+unless the one WriteAck timer had reached 8 (8 cycles with a WriteAck owed and
+none sent since the last WriteAck). Forwarded reads and reads beyond the
+capacity are left out of the order and the bound, because no port shows when
+their lines reach the ROB. The 40 cycles are ``LMF_COH_RELEASE_BOUND`` in the
+model, and its end-of-test summary prints the ReadData timed and the longest
+delay. A dropped request is not passed to the model, so its admission
 or answer is an error. The home node also fails a grant that would give it
 more than 16 credits plus one for each answered request and each returned
 credit, since a credit comes back only once its request is answered.
@@ -928,16 +948,18 @@ itself says so. In the min build the coherent parts are left out.
        command follows at most t_RFCsb + 3 x 16 = 95 cycles after the
        refresh starts. No forced refresh
    * - refresh_sb_stream
-     - Ports 0 and 1 keep single-line reads of one row of bank b of set S
-       queued, so the bank holds row hits up to its cap, and port 2 reads
-       other sets. S falls due (placed by the test) while the stream runs.
-       Four rounds
+     - ROB reserves of 16, 16 and 4 lines. Ports 0 and 1 keep single-line
+       reads of one row of bank b of set S queued, so the bank holds row hits
+       up to its cap, and port 2 reads other sets. S falls due (placed by the
+       test) while the stream runs. Four rounds
      - Once the due level has been high for four cycles, no read of S
        admitted while it was due is sent before the refresh starts, except
        from the urgent tier. The refresh is early and starts at most 16
        cycles after the last read of S admitted before the rise is sent. No
        forced refresh, the stream resumes after the refresh and every read
-       is answered. The reads held per round are printed
+       is answered. The reads held per round are printed. Every turn at
+       bank b's last place is judged (Turns at a full bank), and the test
+       fails when none is
    * - refresh_sb_pipeline
      - Reads of set S and of other sets every cycle. The test raises
        ``be_set_refresh_busy`` of S for 47 cycles, 0 to 8 cycles after the
@@ -1050,6 +1072,75 @@ the hold limit (Design review). Before the hold limit, the second phase of
 ``refresh_sb_owed`` gave reads of up to 554 cycles, and the fourth brought both
 subchannels down to 0.25 to 0.32 picks per cycle with reads of up to 1,953
 cycles.
+
+Turns at a full bank
+--------------------
+
+A bank with ``bank_queue_max`` - 1 AXI entries hands its last place to the
+ports with eligible heads in turn, starting after its last-served port
+(Interface specification, Admission, Arbitration). The checker in
+``dv/tests/lmf_bank_turns.svh`` watches one bank of one subchannel from the
+ports and the event ports, and judges every AXI head that takes a place of
+the bank, also a merged write or a forwarded read:
+
+- It counts the bank's AXI entries in the admission cycle t as the
+  specification defines them: admitted before t, with the pick event in t or
+  later. A merged write takes no entry.
+- It keeps the last-served port, port 2 after reset, and moves it at every
+  taking of the last place.
+- It reports an error when a port takes the last place while another watched
+  port surely had an eligible head for the bank, and that port comes first
+  after the last-served port in the order 0, 1, 2.
+
+The bench cannot see every check of admission, so it takes a watched port's
+head as surely eligible only when all of the following hold:
+
+- The port's oldest read of the subchannel not yet admitted targets the bank,
+  and its AR handshake was at least 6 cycles before t.
+- The port's own last admission was at least 4 cycles before t, so its next
+  head has reached the queue output.
+- Its ROB lines of the half, counted on every line whose last R beat has not
+  been accepted, are below both its ROB reserve and its cap, so the ROB line
+  rule passes.
+- Its last admitted read had the class of the head that took the place, so
+  the class rule passed for both. The free entry and the bank cap are the
+  same for both heads.
+
+The token bucket and the weighted share are not visible, so the tests that
+judge turns keep every bucket off and every weight equal, where neither holds
+a head back. A head that the checker cannot prove eligible is never reported.
+
+The checker can also judge unused places. In a cycle in which the bank holds
+fewer than ``bank_queue_max`` AXI entries, a watched port surely has an
+eligible head, and the pool holds at most 8 entries (so that neither the
+class rule nor a full pool can refuse it), the subchannel must admit a
+request. The test prints the admissions of each watched port to the bank and
+to its last place, the turns judged and the wrong ones, the longest run of
+one port at the last place while another was eligible, the same over every
+place, and the longest wait of a read from its AR handshake to its
+admission.
+
+==============  ===============================================  ===========================================
+Test            Stimulus                                         Checks and measures
+==============  ===============================================  ===========================================
+bank_share      ROB reserves of 16, 16 and 4 lines. Ports 0      Equal weights: every turn at the last place
+                and 1 keep 8 single-line reads each of one       and every unused place judged, fails when
+                row of one bank queued (IDs 0 to 15, ARQOS 0).   no turn or no free place was judged. 3:1:
+                Equal weights first, port 2 streaming reads of   unused places judged, and port 0's share of
+                the subchannel's other banks, until the bank     the places after the warm-up must lie
+                has taken 600 places. Then, in the default       between 0.72 and 0.78
+                build, weights 3, 1 and 1 with port 2 idle: 200
+                places of warm-up and 2,000 measured
+==============  ===============================================  ===========================================
+
+With weights 3:1 the share is decided before the turn and the share account
+is not visible, so the turns are not judged there. The min build has no QoS,
+so arbitration is round robin and only the equal phase runs. Port 2 takes
+part in the equal phase because with two ports alone the round robin already
+alternates at the bank, and the turn would then go unjudged in the case that
+matters. The suite runs ``bank_share`` on seeds 1 and 2 of the default build
+and seed 1 of the min build. It covers the first case of the design review's
+last table.
 
 Performance targets
 -------------------
