@@ -264,6 +264,13 @@ rob_slow_line         Port 0 reads one line of ID A that the back    More than 6
                       single-line reads of other IDs on other        slots), and A answered ahead of the later
                       banks with two later reads of ID A among       reads of ID A
                       them
+ring_window           Rank r of subchannel 0 held in refresh for     Split phase: every read of subchannel 1
+                      3,000 cycles. Split phase: port 0 sends 40     answered within 2,900 cycles while the
+                      reads of one bank of rank r, beyond a read     bank's reads wait (60 lines, within the
+                      queue's 32 lines, then 20 of subchannel 1.     port's 64 ring slots). Window phase: all
+                      Window phase: port 1 fills the bank's cap,     150 reads of ID 4 answered while the read
+                      port 0 sends one read of ID 3 to it, then      of ID 3 waits, more than the 64 slots
+                      150 reads of ID 4 of subchannel 1, 16 queued
 random_start          Random register contents at start, then        Every control output known from the first
                       random reads and a second reset                reset on, and traffic answered
 ====================  =============================================  ===========================================

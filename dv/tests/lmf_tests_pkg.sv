@@ -91,6 +91,7 @@ package lmf_tests_pkg;
   `include "wr_decerr_mixed.svh"
   `include "lmf_bank_turns.svh"
   `include "bank_share.svh"
+  `include "ring_window.svh"
   `include "refresh_sb_base.svh"
   `include "refresh_sb.svh"
   `include "refresh_sb_busy.svh"
@@ -473,6 +474,10 @@ package lmf_tests_pkg;
       end
       "bank_share": begin
         bank_share_test test = new();
+        return test;
+      end
+      "ring_window": begin
+        ring_window_test test = new();
         return test;
       end
       "refresh_sb_pipeline": begin
