@@ -839,6 +839,14 @@ coh_credit_full     Reserves set to 16 coherent, 1 real-time     Every request a
                     ReadData of subchannel 1, released from
                     refresh at the same time, holds back its
                     WriteAck. Four rounds
+coh_rsp_mix         Read latency 20 cycles. Twelve rounds:       Every request answered, with the model's
+                    every rank of both subchannels held in       release bound, order of returned lines and
+                    refresh for 80 cycles while 12 (or 8)        WriteAck timer on every response. The
+                    reads per subchannel are sent, so that       ReadData sent while a WriteAck was owed
+                    they are picked back to back and come back   are counted, and the test fails when there
+                    two lines a cycle, then 4 (or 8)             is none
+                    WriteFulls per subchannel sent as their
+                    data comes back
 coh_mark            The load of ``coh_latency`` for 30,000       As ``coh_latency``, and each C waits at
                     cycles, port 2 keeping 8 reads in flight.    most 256 cycles. An AXI entry ahead of C
                     In turn: an AXI read, or a partial AXI       and picked 5 or more cycles after C's

@@ -60,6 +60,7 @@ package lmf_tests_pkg;
   `include "coh_reset.svh"
   `include "coh_stray_return.svh"
   `include "coh_ack_gaps.svh"
+  `include "coh_rsp_mix.svh"
   `include "coh_credit_exact.svh"
   `include "coh_tag_reuse.svh"
   `include "coh_credit_full.svh"
@@ -474,6 +475,10 @@ package lmf_tests_pkg;
       end
       "bank_share": begin
         bank_share_test test = new();
+        return test;
+      end
+      "coh_rsp_mix": begin
+        coh_rsp_mix_test test = new();
         return test;
       end
       "ring_window": begin
