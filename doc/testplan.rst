@@ -1146,6 +1146,14 @@ bank_share      ROB reserves of 16, 16 and 4 lines. Ports 0      Equal weights: 
                 has taken 600 places. Then, in the default       between 0.72 and 0.78
                 build, weights 3, 1 and 1 with port 2 idle: 200
                 places of warm-up and 2,000 measured
+bank_turn       ROB reserves of 16 lines for every port, equal   Every turn at the last place judged in both
+                weights. Three ports: all three keep 8 reads     phases, with every port watched in the
+                each of one row of one bank queued, 600 places.  first and ports 0 and 1 in the second. The
+                Reads and writes: ports 0 and 1 keep 8 reads     second also counts the merges and forwarded
+                each of four lines of the bank queued and        reads, and fails when no write merged
+                send full-line writes of them (30% of cycles,
+                8 outstanding), port 2 reads the other banks,
+                600 places
 ==============  ===============================================  ===========================================
 
 With weights 3:1 the share is decided before the turn and the share account
@@ -1154,8 +1162,13 @@ so arbitration is round robin and only the equal phase runs. Port 2 takes
 part in the equal phase because with two ports alone the round robin already
 alternates at the bank, and the turn would then go unjudged in the case that
 matters. The suite runs ``bank_share`` on seeds 1 and 2 of the default build
-and seed 1 of the min build. It covers the first case of the design review's
-last table.
+and seed 1 of the min build, and ``bank_turn`` on seed 1 of the default build
+and seed 2 of the min build. ``bank_share`` covers the first case of the
+design review's last table. ``bank_turn`` judges merged writes and forwarded
+reads at the last place only as the traffic brings them. The bound of 2(k - 1)
+takings by other ports for a head behind its port's write, two writes of one
+line in one cycle at the last place, and heads presented in the cycles around
+a free are not yet aimed at by a directed phase.
 
 Performance targets
 -------------------

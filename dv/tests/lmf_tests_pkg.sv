@@ -92,6 +92,7 @@ package lmf_tests_pkg;
   `include "wr_decerr_mixed.svh"
   `include "lmf_bank_turns.svh"
   `include "bank_share.svh"
+  `include "bank_turn.svh"
   `include "ring_window.svh"
   `include "refresh_sb_base.svh"
   `include "refresh_sb.svh"
@@ -479,6 +480,10 @@ package lmf_tests_pkg;
       end
       "coh_rsp_mix": begin
         coh_rsp_mix_test test = new();
+        return test;
+      end
+      "bank_turn": begin
+        bank_turn_test test = new();
         return test;
       end
       "ring_window": begin
