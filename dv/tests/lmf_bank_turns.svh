@@ -29,7 +29,7 @@ class bank_turn_check;
   bit [NumAxiPorts-1:0] watched;
 
   // Turns are judged only with equal weights and no token buckets, where a
-  // head that passes the visible checks is ready. Slots are judged only while
+  // head that passes the visible checks is eligible. Slots are judged only while
   // the pool holds at most pool_limit entries, so that the class rule and the
   // free entry cannot refuse a head.
   bit judge_turns = 1;
@@ -146,10 +146,10 @@ class bank_turn_check;
     return count;
   endfunction
 
-  // Whether a port surely had a ready head for the bank in a cycle. Equal
+  // Whether a port surely had an eligible head for the bank in a cycle. Equal
   // weights and no token buckets are left to the test; cls < 0 skips the
   // class, which pool_limit then covers.
-  function bit surely_ready(int port, longint unsigned cycle, int cls);
+  function bit surely_eligible(int port, longint unsigned cycle, int cls);
     longint unsigned held;
     if (!watched[port] || pending[port].size() == 0) return 0;
     if (!in_bank(pending[port][0].line)) return 0;
@@ -161,11 +161,11 @@ class bank_turn_check;
   endfunction
 
   // Whether an eligible port lies after the last-served port and before the admitted one
-  function bit passed_over(int served, int port, bit [NumAxiPorts-1:0] ready);
+  function bit passed_over(int served, int port, bit [NumAxiPorts-1:0] eligible);
     for (int step = 1; step <= NumAxiPorts; step++) begin
       int other = (served + step) % NumAxiPorts;
       if (other == port) return 0;
-      if (ready[other]) return 1;
+      if (eligible[other]) return 1;
     end
     return 0;
   endfunction
@@ -181,19 +181,19 @@ class bank_turn_check;
   // Judge one AXI head that took a place of the bank in its admission cycle
   function void judge(int port, longint unsigned cycle, int cls, longint unsigned accepted);
     int count = bank_count(cycle);
-    bit [NumAxiPorts-1:0] ready = '0;
+    bit [NumAxiPorts-1:0] eligible = '0;
 
     for (int other = 0; other < NumAxiPorts; other++) begin
-      if (other != port && surely_ready(other, cycle, cls)) ready[other] = 1'b1;
+      if (other != port && surely_eligible(other, cycle, cls)) eligible[other] = 1'b1;
     end
 
     // Runs of one port over every place while another port was eligible
     if (counting) begin
       admitted[port]++;
       if (cycle - accepted > longest_wait) longest_wait = cycle - accepted;
-      if (ready != '0 && any_run_port == port) any_run_length++;
-      else any_run_length = ready != '0;
-      any_run_port = ready != '0 ? port : -1;
+      if (eligible != '0 && any_run_port == port) any_run_length++;
+      else any_run_length = eligible != '0;
+      any_run_port = eligible != '0 ? port : -1;
       if (any_run_length > longest_any_run) longest_any_run = any_run_length;
     end
     if (count != places - 1) return;
@@ -201,14 +201,14 @@ class bank_turn_check;
     // Hand the last place to the first eligible port after the last-served one
     if (counting) begin
       last_places[port]++;
-      if (ready != '0 && run_port == port) run_length++;
-      else run_length = ready != '0;
-      run_port = ready != '0 ? port : -1;
+      if (eligible != '0 && run_port == port) run_length++;
+      else run_length = eligible != '0;
+      run_port = eligible != '0 ? port : -1;
       if (run_length > longest_run) longest_run = run_length;
     end
-    if (judge_turns && ready != '0) begin
+    if (judge_turns && eligible != '0) begin
       if (counting) turns_judged++;
-      if (passed_over(last_served, port, ready)) begin
+      if (passed_over(last_served, port, eligible)) begin
         turn_errors++;
         if (turn_errors <= PrintLimit) begin
           error($sformatf(
@@ -219,7 +219,7 @@ class bank_turn_check;
                 bank,
                 cycle,
                 ports_text(
-                    ready
+                    eligible
                 ),
                 last_served
                 ));
@@ -232,7 +232,7 @@ class bank_turn_check;
   // A cycle in which the bank had a place and a watched port an eligible head
   function void judge_slot(longint unsigned cycle, bit admitted_now);
     int count;
-    bit [NumAxiPorts-1:0] ready = '0;
+    bit [NumAxiPorts-1:0] eligible = '0;
     longint unsigned pool;
     if (!judge_slots || !counting) return;
     count = bank_count(cycle);
@@ -240,9 +240,9 @@ class bank_turn_check;
     pool = pool_admits - pool_picks_old[2];
     if (pool > longint'(pool_limit)) return;
     for (int port = 0; port < NumAxiPorts; port++) begin
-      if (surely_ready(port, cycle, -1)) ready[port] = 1'b1;
+      if (surely_eligible(port, cycle, -1)) eligible[port] = 1'b1;
     end
-    if (ready == '0) return;
+    if (eligible == '0) return;
     slots_judged++;
     if (admitted_now) return;
     slots_missed++;
@@ -256,7 +256,7 @@ class bank_turn_check;
             count,
             places,
             ports_text(
-                ready
+                eligible
             )
             ));
     end
