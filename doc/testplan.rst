@@ -1103,6 +1103,8 @@ the bank, also a merged write or a forwarded read:
   later. A merged write takes no entry.
 - It keeps the last-served port, port 2 after reset, and moves it at every
   taking of the last place.
+- It reports an error when a head takes a place while the bank already holds
+  ``bank_queue_max`` AXI entries by that count.
 - It reports an error when a port takes the last place while another watched
   port surely had an eligible head for the bank, and that port comes first
   after the last-served port in the order 0, 1, 2.

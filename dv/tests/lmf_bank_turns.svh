@@ -56,6 +56,7 @@ class bank_turn_check;
   longint unsigned last_places[NumAxiPorts];
   longint unsigned turns_judged;
   longint unsigned turn_errors;
+  longint unsigned cap_errors;
   int run_port;
   int run_length;
   int longest_run;
@@ -114,6 +115,7 @@ class bank_turn_check;
     end
     turns_judged = 0;
     turn_errors = 0;
+    cap_errors = 0;
     run_port = -1;
     run_length = 0;
     longest_run = 0;
@@ -195,6 +197,24 @@ class bank_turn_check;
       else any_run_length = eligible != '0;
       any_run_port = eligible != '0 ? port : -1;
       if (any_run_length > longest_any_run) longest_any_run = any_run_length;
+    end
+
+    // The cap, counted to the cycle as the specification counts it
+    if (count >= places) begin
+      cap_errors++;
+      if (cap_errors <= PrintLimit) begin
+        error($sformatf(
+              "%s: port %0d took a place of subch %0d bank %0d in cycle %0d while it held %0d AXI entries, cap %0d",
+              name,
+              port,
+              subch,
+              bank,
+              cycle,
+              count,
+              places
+              ));
+      end
+      return;
     end
     if (count != places - 1) return;
 
@@ -364,6 +384,9 @@ class bank_turn_check;
       $display(
           "%s%s: %0d cycles with a free place and an eligible head judged, %0d without an admission",
           name, phase, slots_judged, slots_missed);
+    end
+    if (cap_errors > 0) begin
+      $display("%s%s: %0d places taken over the cap", name, phase, cap_errors);
     end
     if (turn_errors > PrintLimit) begin
       error($sformatf("%s%s: %0d wrong turns in all", name, phase, turn_errors));
