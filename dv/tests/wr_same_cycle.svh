@@ -62,7 +62,8 @@ class wr_same_cycle_test extends wr_test_base;
               ));
       end
 
-      // Admission takes same-cycle writes in consecutive cycles
+      // Admission takes same-cycle writes in consecutive cycles. Each case
+      // starts on a drained bank, so its cap never holds the second one back.
       if (same_cycle && lines == 1) begin
         for (int i = 1; i < admit_cycles.size(); i++) begin
           if (admit_cycles[i] != admit_cycles[i-1] + 1) begin
