@@ -1092,7 +1092,7 @@ Turns at a full bank
 --------------------
 
 A bank with ``bank_queue_max`` - 1 AXI entries hands its last place to the
-ports with eligible heads in turn, starting after its last-served port
+ports with eligible heads in turn, in runs of up to 16 places per port
 (Interface specification, Admission, Arbitration). The checker in
 ``dv/tests/lmf_bank_turns.svh`` watches one bank of one subchannel from the
 ports and the event ports, and judges every AXI head that takes a place of
@@ -1101,13 +1101,15 @@ the bank, also a merged write or a forwarded read:
 - It counts the bank's AXI entries in the admission cycle t as the
   specification defines them: admitted before t, with the pick event in t or
   later. A merged write takes no entry.
-- It keeps the last-served port, port 2 after reset, and moves it at every
-  taking of the last place.
+- It keeps the last-served port and its run, the times in a row that port
+  took the last place. The port first in turn is the last-served port while
+  its run is below 16, otherwise the port after it, and port 0 before any
+  port took the last place.
 - It reports an error when a head takes a place while the bank already holds
   ``bank_queue_max`` AXI entries by that count.
 - It reports an error when a port takes the last place while another watched
-  port surely had an eligible head for the bank, and that port comes first
-  after the last-served port in the order 0, 1, 2.
+  port surely had an eligible head for the bank and comes before it in the
+  order 0, 1, 2 counted from the port first in turn.
 
 The bench cannot see every check of admission, so it takes a watched port's
 head as surely eligible only when all of the following hold:

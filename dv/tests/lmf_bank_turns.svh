@@ -18,6 +18,7 @@ class bank_turn_check;
   localparam int HeadDelay = 6;
   localparam int RefillDelay = 4;
   localparam int PrintLimit = 10;
+  localparam int RunLimit = 16;
 
   lmf_env env;
   string name;
@@ -47,6 +48,7 @@ class bank_turn_check;
   longint unsigned rob_done_old[NumAxiPorts];
   longint unsigned rob_done_last[NumAxiPorts];
   int last_served;
+  int served_run;
   longint unsigned pool_admits;
   longint unsigned pool_picks;
   longint unsigned pool_picks_old[3];
@@ -102,7 +104,8 @@ class bank_turn_check;
       rob_done_last[port] = rob_done_old[port];
     end
     entries.delete();
-    last_served = NumAxiPorts - 1;
+    last_served = -1;
+    served_run  = 0;
     pool_admits = 0;
     pool_picks  = 0;
     foreach (pool_picks_old[i]) pool_picks_old[i] = 0;
@@ -162,10 +165,18 @@ class bank_turn_check;
     return held < longint'(rob_reserve[port]) && held < longint'(rob_cap[port]);
   endfunction
 
-  // Whether an eligible port lies after the last-served port and before the admitted one
-  function bit passed_over(int served, int port, bit [NumAxiPorts-1:0] eligible);
-    for (int step = 1; step <= NumAxiPorts; step++) begin
-      int other = (served + step) % NumAxiPorts;
+  // Port first in turn: the last-served port until its run reaches RunLimit,
+  // then the port after it, and port 0 before any port took the last place
+  function int first_in_turn();
+    if (last_served < 0) return 0;
+    if (served_run < RunLimit) return last_served;
+    return (last_served + 1) % NumAxiPorts;
+  endfunction
+
+  // Whether an eligible port comes before the admitted one, counting from the port first in turn
+  function bit passed_over(int first, int port, bit [NumAxiPorts-1:0] eligible);
+    for (int step = 0; step < NumAxiPorts; step++) begin
+      int other = (first + step) % NumAxiPorts;
       if (other == port) return 0;
       if (eligible[other]) return 1;
     end
@@ -228,11 +239,11 @@ class bank_turn_check;
     end
     if (judge_turns && eligible != '0) begin
       if (counting) turns_judged++;
-      if (passed_over(last_served, port, eligible)) begin
+      if (passed_over(first_in_turn(), port, eligible)) begin
         turn_errors++;
         if (turn_errors <= PrintLimit) begin
           error($sformatf(
-                "%s: port %0d took the last place of subch %0d bank %0d in cycle %0d while port(s) %s had eligible heads, last served %0d",
+                "%s: port %0d took the last place of subch %0d bank %0d in cycle %0d while port(s) %s had eligible heads, first in turn %0d",
                 name,
                 port,
                 subch,
@@ -241,11 +252,13 @@ class bank_turn_check;
                 ports_text(
                     eligible
                 ),
-                last_served
+                first_in_turn()
                 ));
         end
       end
     end
+    if (port == last_served) served_run++;
+    else served_run = 1;
     last_served = port;
   endfunction
 
