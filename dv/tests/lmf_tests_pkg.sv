@@ -60,6 +60,7 @@ package lmf_tests_pkg;
   `include "coh_reset.svh"
   `include "coh_stray_return.svh"
   `include "coh_ack_gaps.svh"
+  `include "coh_rsp_mix.svh"
   `include "coh_credit_exact.svh"
   `include "coh_tag_reuse.svh"
   `include "coh_credit_full.svh"
@@ -89,6 +90,10 @@ package lmf_tests_pkg;
   `include "quiesce_wait_data.svh"
   `include "wr_admit_order.svh"
   `include "wr_decerr_mixed.svh"
+  `include "lmf_bank_turns.svh"
+  `include "bank_share.svh"
+  `include "bank_turn.svh"
+  `include "ring_window.svh"
   `include "refresh_sb_base.svh"
   `include "refresh_sb.svh"
   `include "refresh_sb_busy.svh"
@@ -156,6 +161,10 @@ package lmf_tests_pkg;
       "dispatch_rate": begin
         dispatch_rate = new();
         return dispatch_rate;
+      end
+      "dispatch_rate_one_id": begin
+        dispatch_rate_one_id_test test = new();
+        return test;
       end
       "rob_limits": begin
         rob_limits = new();
@@ -463,6 +472,22 @@ package lmf_tests_pkg;
       end
       "refresh_sb_stream": begin
         refresh_sb_stream_test test = new();
+        return test;
+      end
+      "bank_share": begin
+        bank_share_test test = new();
+        return test;
+      end
+      "coh_rsp_mix": begin
+        coh_rsp_mix_test test = new();
+        return test;
+      end
+      "bank_turn": begin
+        bank_turn_test test = new();
+        return test;
+      end
+      "ring_window": begin
+        ring_window_test test = new();
         return test;
       end
       "refresh_sb_pipeline": begin
