@@ -1,157 +1,316 @@
-// Read lines of one subchannel passing a held bank of the other
+// Read lines a port passes while one line waits
 
 class ring_window_test extends wr_test_base;
   localparam int RingSlots = 64;
-  int held_reads = 40;
-  int passing_reads = 20;
-  int window_reads = 150;
-  int hold_cycles = 3000;
-  int stream_depth = 16;
-  int bank;
-  int rank;
+  localparam int IdWaiting = 8'h0A;
+  localparam int IdPassing = 8'h0B;
+  int hold_cycles = 1500;
+  lmf_env bench;
 
   function new();
     name   = "ring_window";
-    budget = 40000;
+    budget = 120000;
   endfunction
 
-  // Nothing is written, so the masters check read data against the reset pattern
   virtual function void configure(lmf_env env);
-    foreach (env.master[port]) begin
-      env.master[port].check_data = 1;
-      env.master[port].rready_percent = 100;
-    end
+    foreach (env.master[port]) env.master[port].check_data = 1;
   endfunction
 
-  // Hold the bank's rank of subchannel 0 in all-bank refresh from the next cycle
-  function void hold_rank(lmf_env env);
-    be_model backend = env.backend[0];
-    backend.refresh_period = 1 << 30;
-    backend.refresh_length = hold_cycles;
-    backend.refresh_offset[rank] = int'(env.cycle()) + 1;
-    backend.refresh_offset[1-rank] = be_model::Never;
-    $display("[%0d] %s: rank %0d of subch 0 in refresh for %0d cycles", env.cycle(), name, rank,
-             hold_cycles);
+  function longint unsigned now();
+    return bench.cycle();
   endfunction
 
-  function axi_burst single(longint unsigned line, int id);
+  function axi_burst line_read(longint unsigned line, int id, int lines = 1);
     axi_burst b = gen.single_line(line);
     b.id = AxiIdWidth'(id);
-    b.qos = 4'd0;
+    b.len = lines - 1;
     b.delay = 0;
     return b;
   endfunction
 
   function bit answered(axi_burst b);
-    return b.beats_seen > b.len;
+    int id = int'(b.id);
+    axi_master master = bench.master[0];
+    if (b.accept_cycle == 0) return 0;
+    if (!master.reads.exists(id)) return 1;
+    foreach (master.reads[id][i]) if (master.reads[id][i] == b) return 0;
+    return 1;
   endfunction
 
-  // Lines of the held bank beyond a read queue's 32, then lines of subchannel 1
-  task split_phase(lmf_env env);
-    axi_master master = env.master[0];
-    axi_burst held[$];
-    axi_burst passing[$];
-    longint unsigned start;
-    longint unsigned worst = 0;
-    int done = 0;
-    int waiting = 0;
+  // Admission cycle of a port 0 read of a line since a cycle, or 0
+  function longint unsigned admitted(longint unsigned line, longint unsigned since);
+    int index = monitor.find_admit(line, 0, 0, since);
+    return index < 0 ? 0 : monitor.admits[index].cycle - 1;
+  endfunction
 
-    hold_rank(env);
-    start = env.cycle();
-    for (int i = 0; i < held_reads; i++) begin
-      held.push_back(single(gen.line_in_bank(0, bank), 1));
-      master.read(held[$]);
+  function int admits_from(int port, int subch, longint unsigned since);
+    int count = 0;
+    foreach (monitor.admits[i]) begin
+      if (monitor.admits[i].cycle >= since && monitor.admits[i].source == port &&
+          monitor.admits[i].subch == subch)
+        count++;
     end
-    for (int i = 0; i < passing_reads; i++) begin
-      passing.push_back(single(gen.line_in_bank(1, $urandom_range(NumBanks - 1)), 2));
-      master.read(passing[$]);
-    end
-    $display("[%0d] %s: port 0 sent %0d reads of subch 0 bank %0d, then %0d of subch 1",
-             env.cycle(), name, held_reads, bank, passing_reads);
+    return count;
+  endfunction
 
-    // Every line of subchannel 1 must come back while the bank is held
-    while (env.cycle() - start < longint'(hold_cycles) - 100) begin
-      done = 0;
-      foreach (passing[i]) done += answered(passing[i]);
-      if (done == passing_reads) break;
-      env.wait_cycles(4);
-    end
-    foreach (passing[i]) begin
-      if (answered(passing[i]) && env.cycle() - passing[i].accept_cycle > worst) begin
-        worst = env.cycle() - passing[i].accept_cycle;
+  // Hold one bank of the subchannel: full with three reads of port 1 in an
+  // all-bank refresh of its rank, or every back-end credit of the subchannel
+  // spent and none returned
+  task hold(int subch, int bank, bit refresh, string what);
+    int rank = bank / (NumBankGroups * NumBanksPerGroup);
+    be_model backend = bench.backend[subch];
+    longint unsigned start = now();
+    if (refresh) begin
+      backend.refresh_mode = RefreshAllBank;
+      backend.refresh_period = 1000000;
+      backend.refresh_length = 500000;
+      foreach (backend.refresh_offset[other]) backend.refresh_offset[other] = int'(now()) + 800000;
+      backend.refresh_offset[rank] = int'(now()) + 2;
+      bench.wait_cycles(10);
+      for (int i = 0; i < 3; i++) begin
+        bench.master[1].read(line_read(gen.line_in_bank(subch, bank), 1));
       end
+      while (admits_from(1, subch, start) < 3 && now() - start < 500) begin
+        @(posedge bench.sys.clk);
+      end
+      $display("[%0d] %s: rank %0d of subch %0d in refresh, bank %0d holds %0d reads of port 1",
+               now(), what, rank, subch, bank, admits_from(1, subch, start));
+    end else begin
+      backend.credit_delay_min = 1000000;
+      backend.credit_delay_max = 1000000;
+      for (int i = 0; i < 16; i++) begin
+        bench.master[1].read(line_read(gen.line_in_subch(subch), 1));
+      end
+      while (backend.credits_held > 0 && now() - start < 2000) @(posedge bench.sys.clk);
+      if (backend.credits_held > 0) begin
+        error($sformatf("%s: the block still holds %0d credits of subch %0d", what,
+                        backend.credits_held, subch));
+      end
+      $display("[%0d] %s: every command credit of subch %0d spent and withheld", now(), what,
+               subch);
     end
-    foreach (held[i]) waiting += !answered(held[i]);
-    $display("[%0d] %s: %0d of %0d reads of subch 1 answered, %0d reads of the held bank waiting",
-             env.cycle(), name, done, passing_reads, waiting);
-    if (done < passing_reads) begin
-      error($sformatf(
-            "%s: %0d reads of subch 1 unanswered %0d cycles into the hold, behind %0d reads of a held bank",
-            name,
-            passing_reads - done,
-            env.cycle() - start,
-            waiting
-            ));
-    end
-    if (waiting == 0) error($sformatf("%s: the bank was not held", name));
-    drain(env, hold_cycles + 4000, {name, " split phase"});
   endtask
 
-  // One read of ID 3 waits for the full held bank while ID 4 reads of
-  // subchannel 1 stream past it through the ring
-  task window_phase(lmf_env env);
-    axi_master master = env.master[0];
-    axi_burst blocked;
-    axi_burst stream[$];
+  task release_hold(int subch, bit refresh);
+    be_model backend = bench.backend[subch];
+    if (refresh) begin
+      backend.refresh_period = 0;
+    end else begin
+      backend.credit_delay_min = 1;
+      backend.credit_delay_max = 3;
+      foreach (backend.credits[i]) backend.credits[i].due = now() + 1;
+    end
+  endtask
+
+  task wait_for(axi_burst b, int limit, output bit done);
+    longint unsigned start = now();
+    while (!answered(b) && now() - start < limit) @(posedge bench.sys.clk);
+    done = answered(b);
+  endtask
+
+  // X0 of ID A waits in a held bank; 63 ID B reads of the other subchannel are
+  // released around it, and then a 64th must pass as well
+  task passing_case(bit refresh);
+    string what = $sformatf("%s ID B, %s", name, refresh ? "bank full in refresh" : "credits withheld");
+    int subch = $urandom_range(NumSubch - 1);
+    int other = 1 - subch;
+    int bank = $urandom_range(NumBanks - 1);
     longint unsigned start;
-    int done = 0;
+    axi_burst waiting;
+    axi_burst passing[$];
+    axi_burst last;
+    longint unsigned last_admitted;
+    int answered_count = 0;
+    bit done;
 
-    hold_rank(env);
-    for (int i = 0; i < 3; i++) env.master[1].read(single(gen.line_in_bank(0, bank), 5));
-    env.wait_cycles(20);
-    blocked = single(gen.line_in_bank(0, bank), 3);
-    master.read(blocked);
-    start = env.cycle();
-    while (blocked.accept_cycle == 0 && env.cycle() - start < 200) @(posedge env.sys.clk);
-    if (blocked.accept_cycle == 0) error($sformatf("%s: the blocked read was not accepted", name));
+    hold(subch, bank, refresh, what);
+    start = now();
+    waiting = line_read(gen.line_in_bank(subch, bank), IdWaiting);
+    bench.master[0].read(waiting);
+    bench.wait_cycles(20);
+    for (int i = 0; i < RingSlots - 1; i++) begin
+      axi_burst b = line_read(gen.line_in_subch(other), IdPassing);
+      passing.push_back(b);
+      bench.master[0].read(b);
+    end
+    while (now() - start < hold_cycles / 2) begin
+      answered_count = 0;
+      foreach (passing[i]) if (answered(passing[i])) answered_count++;
+      if (answered_count == passing.size()) break;
+      @(posedge bench.sys.clk);
+    end
+    $display("[%0d] %s: %0d of %0d ID B reads answered while X0 waits", now(), what,
+             answered_count, passing.size());
+    if (answered_count != passing.size()) begin
+      error($sformatf("%s: only %0d of %0d ID B reads answered in %0d cycles while X0 waited",
+                      what, answered_count, passing.size(), hold_cycles / 2));
+    end
 
-    for (int i = 0; i < window_reads; i++) begin
-      while (master.ar_queued >= stream_depth) @(posedge env.sys.clk);
-      stream.push_back(single(gen.line_in_bank(1, $urandom_range(NumBanks - 1)), 4));
-      master.read(stream[$]);
-    end
-    while (!answered(
-        stream[$]
-    ) && !answered(
-        blocked
-    ) && env.cycle() - start < longint'(hold_cycles) - 100) begin
-      env.wait_cycles(4);
-    end
-    foreach (stream[i]) done += answered(stream[i]);
-    $display("[%0d] %s: %0d of %0d reads of ID 4 answered while the read of ID 3 waited, %0s",
-             env.cycle(), name, done, window_reads, answered(blocked
-             ) ? "since answered" : "still waiting");
-    if (answered(blocked)) error($sformatf("%s: the bank was not held", name));
-    if (done < window_reads) begin
+    // The 64th line of the window
+    last = line_read(gen.line_in_subch(other), IdPassing);
+    bench.master[0].read(last);
+    wait_for(last, hold_cycles / 2, done);
+    last_admitted = admitted(last.addr >> LineOffsetWidth, start);
+    if (answered(waiting)) begin
+      error($sformatf("%s: X0 was answered while its bank was held", what));
+    end else if (!done) begin
       error($sformatf(
-            "%s: %0d reads of ID 4 answered behind one waiting line, expected all %0d",
-            name,
-            done,
-            window_reads
+            "%s: the 64th ID B read (AR %0s) was not answered while X0 waited; it was %0s",
+            what,
+            last.accept_cycle == 0 ? "not accepted" : $sformatf("accepted in cycle %0d", last.accept_cycle),
+            last_admitted == 0 ? "never admitted" : $sformatf("admitted in cycle %0d", last_admitted)
+            ));
+    end else begin
+      $display("[%0d] %s: 64th ID B read accepted in cycle %0d, admitted in %0d and answered while X0 waits",
+               now(), what, last.accept_cycle, last_admitted);
+    end
+
+    release_hold(subch, refresh);
+    wait_for(waiting, 3000, done);
+    if (!done) error($sformatf("%s: X0 not answered after the hold ended", what));
+    else $display("[%0d] %s: X0 answered after the hold", now(), what);
+    drain(bench, 5000, what);
+    bench.wait_cycles(100);
+  endtask
+
+  // X0 and every later line of ID A: the lines stay behind X0, so the ring
+  // fills and the next line is not split until X0 is released
+  task waiting_case(bit refresh);
+    string what = $sformatf("%s ID A, %s", name, refresh ? "bank full in refresh" : "credits withheld");
+    int subch = $urandom_range(NumSubch - 1);
+    int other = 1 - subch;
+    int bank = $urandom_range(NumBanks - 1);
+    int banks[$];
+    longint unsigned start;
+    axi_burst waiting;
+    axi_burst later[$];
+    axi_burst extra;
+    int admitted_other = 0;
+    int admitted_held = 0;
+    int expected_other = 0;
+    longint unsigned extra_admitted;
+    bit done;
+
+    hold(subch, bank, refresh, what);
+    start = now();
+    waiting = line_read(gen.line_in_bank(subch, bank), IdWaiting);
+    bench.master[0].read(waiting);
+    bench.wait_cycles(20);
+
+    // Two-line bursts give one line to each subchannel, on banks of their own
+    for (int i = 0; i < NumBanks; i++) if (i != bank) banks.push_back(i);
+    banks.shuffle();
+    for (int i = 0; i < (RingSlots - 2) / 2; i++) begin
+      dram_addr_t dram = dram_addr_t'({$urandom, $urandom});
+      {dram.rank, dram.bank_group, dram.bank} = BankIndexWidth'(banks[i]);
+      later.push_back(line_read(bench.line_ref.encode(0, dram), IdWaiting, 2));
+    end
+    later.push_back(line_read(gen.line_in_subch(other), IdWaiting));
+    foreach (later[i]) bench.master[0].read(later[i]);
+    expected_other = (RingSlots - 2) / 2 + 1;
+    extra = line_read(gen.line_in_subch(other), IdWaiting);
+    bench.master[0].read(extra);
+    bench.wait_cycles(hold_cycles);
+
+    foreach (later[i]) begin
+      for (int j = 0; j <= later[i].len; j++) begin
+        longint unsigned line = (later[i].addr >> LineOffsetWidth) + longint'(j);
+        if (admitted(line, start) == 0) continue;
+        if (bench.line_ref.subch_of(line_addr_t'(line)) == other) admitted_other++;
+        else admitted_held++;
+      end
+    end
+    extra_admitted = admitted(extra.addr >> LineOffsetWidth, start);
+    $display("[%0d] %s: with X0 waiting, %0d of %0d later lines admitted to subch %0d and %0d to subch %0d; the next read accepted in cycle %0d, %0s",
+             now(), what, admitted_other, expected_other, other, admitted_held, subch,
+             extra.accept_cycle, extra_admitted == 0 ? "not admitted" : "admitted");
+    if (answered(waiting)) error($sformatf("%s: X0 was answered while its bank was held", what));
+    if (admitted_other != expected_other) begin
+      error($sformatf("%s: %0d lines of ID A admitted to subch %0d behind X0, expected %0d", what,
+                      admitted_other, other, expected_other));
+    end
+    if (extra.accept_cycle == 0) begin
+      error($sformatf("%s: the read after the 64th line was not accepted; the ring was not tested",
+                      what));
+    end
+    if (extra_admitted != 0) begin
+      error($sformatf(
+            "%s: the 65th line of the port was admitted in cycle %0d while 64 lines held the ring",
+            what,
+            extra_admitted
             ));
     end
-    if (done <= RingSlots) begin
+
+    release_hold(subch, refresh);
+    wait_for(waiting, 3000, done);
+    if (!done) error($sformatf("%s: X0 not answered after the hold ended", what));
+    drain(bench, 8000, what);
+    extra_admitted = admitted(extra.addr >> LineOffsetWidth, start);
+    $display("[%0d] %s: after the hold every read answered, the 65th line admitted in cycle %0d",
+             now(), what, extra_admitted);
+    bench.wait_cycles(100);
+  endtask
+
+  // X0 and 40 more lines wait in the held subchannel, more than its queue
+  // holds; the ID B lines of the other subchannel behind them must still pass
+  task crowded_case();
+    string what = $sformatf("%s ID B behind 41 waiting lines", name);
+    int subch = $urandom_range(NumSubch - 1);
+    int other = 1 - subch;
+    int bank = $urandom_range(NumBanks - 1);
+    int crowd = 40;
+    longint unsigned start;
+    axi_burst waiting[$];
+    axi_burst passing[$];
+    int answered_count = 0;
+    int admitted_count = 0;
+    bit done;
+
+    hold(subch, bank, 1, what);
+    start = now();
+    waiting.push_back(line_read(gen.line_in_bank(subch, bank), IdWaiting));
+    for (int i = 0; i < crowd; i++) waiting.push_back(line_read(gen.line_in_subch(subch), IdWaiting + 2));
+    foreach (waiting[i]) bench.master[0].read(waiting[i]);
+    for (int i = 0; i < RingSlots - 1 - crowd; i++) begin
+      axi_burst b = line_read(gen.line_in_subch(other), IdPassing);
+      passing.push_back(b);
+      bench.master[0].read(b);
+    end
+    while (now() - start < hold_cycles) begin
+      answered_count = 0;
+      foreach (passing[i]) if (answered(passing[i])) answered_count++;
+      if (answered_count == passing.size()) break;
+      @(posedge bench.sys.clk);
+    end
+    foreach (passing[i]) if (admitted(passing[i].addr >> LineOffsetWidth, start) != 0) admitted_count++;
+    $display("[%0d] %s: %0d of %0d ID B reads admitted and %0d answered while %0d lines wait in subch %0d",
+             now(), what, admitted_count, passing.size(), answered_count, crowd + 1, subch);
+    if (answered(waiting[0])) error($sformatf("%s: X0 was answered while its bank was held", what));
+    if (answered_count != passing.size()) begin
       error($sformatf(
-            "%s: only %0d reads passed, not more than the ring's %0d slots", name, done, RingSlots
+            "%s: %0d of %0d ID B reads of subch %0d answered in %0d cycles while the port's lines of subch %0d waited",
+            what,
+            answered_count,
+            passing.size(),
+            other,
+            hold_cycles,
+            subch
             ));
     end
-    drain(env, hold_cycles + 4000, {name, " window phase"});
+
+    release_hold(subch, 1);
+    wait_for(waiting[0], 3000, done);
+    if (!done) error($sformatf("%s: X0 not answered after the hold ended", what));
+    drain(bench, 8000, what);
+    bench.wait_cycles(100);
   endtask
 
   virtual task body(lmf_env env);
-    bank = $urandom_range(NumBanks - 1);
-    rank = bank >> (BankGroupWidth + BankWidth);
-    split_phase(env);
-    window_phase(env);
+    bench = env;
+    passing_case(1);
+    passing_case(0);
+    waiting_case(1);
+    waiting_case(0);
+    crowded_case();
   endtask
 endclass
