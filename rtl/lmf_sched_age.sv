@@ -87,13 +87,15 @@ module lmf_sched_age
   assert property (@(posedge clk) disable iff (!rst_n) strict_order(older, entry_valid))
   else $error("age matrix is not a strict total order over the valid entries");
 
+  // Copy the allocated entry for the check one cycle later. The copy needs no
+  // reset because the check is disabled in reset.
+  logic [IndexWidth-1:0] last_alloc_entry;
+  always_ff @(posedge clk) last_alloc_entry <= alloc_entry;
+
   age_newest_youngest :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |=> (entry_valid & ~older[$past(
-      alloc_entry
-  )]) == (entry_valid & (Entries'(1) << $past(
-      alloc_entry
-  ))))
-  else $error("entry %0d is not younger than every valid entry", $past(alloc_entry));
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |=>
+      (entry_valid & ~older[last_alloc_entry]) == (entry_valid & (Entries'(1) << last_alloc_entry)))
+  else $error("entry %0d is not younger than every valid entry", $sampled(last_alloc_entry));
 `endif
 
 endmodule
