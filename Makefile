@@ -40,11 +40,16 @@ lint-format:
 	  verible-verilog-format $$file | cmp -s - $$file || { echo "lint: $$file differs from the formatter's output"; status=1; }; \
 	done; exit $$status
 
+# Lint both tops at once, then print their logs
 lint-verilator:
-	@for top in $(TOPS); do \
+	@mkdir -p $(OUT)/lint
+	@pids=; for top in $(TOPS); do \
 	  echo "lint: verilator -Wall, top $$top"; \
-	  verilator --lint-only -Wall --top-module $$top -f $(SIM_F) -f $(RTL_F) || exit 1; \
-	done
+	  verilator --lint-only -Wall --top-module $$top -f $(SIM_F) -f $(RTL_F) > $(OUT)/lint/$$top.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	cat $(addprefix $(OUT)/lint/,$(addsuffix .log,$(TOPS))); exit $$status
 
 lint-slang:
 	@for top in $(TOPS); do \
