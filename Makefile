@@ -10,6 +10,7 @@ RTL_F := rtl/rtl.f
 SIM_F := rtl/sim.f
 TB_F := dv/tb/tb.f
 MODEL_C := $(filter-out dv/model/test_%,$(wildcard dv/model/*.c))
+MODEL_LIB = $(OUT)/model/libmodel.so
 SUITE := dv/tests/suite.txt
 TOPS := lmf_top lmf_top_min
 UNIT ?=
@@ -59,14 +60,14 @@ lint-slang:
 
 # Run one test, or the suite of one build (both builds when BUILD is empty)
 ifeq ($(TEST),)
-test: unit
+test: unit $(MODEL_LIB)
 	@mkdir -p $(OUT)/tests
 	@dv/run_suite.sh $(SUITE) "$(BUILD)" $(JOBS) $(OUT)/tests "$(MAKE) --no-print-directory run-one"
 else
 test: run-one
 endif
 
-run-one:
+run-one: $(MODEL_LIB)
 	@mkdir -p $(OUT)/tests
 	@echo "test: $(TEST) seed $(SEED) build $(or $(BUILD),default)"
 	@$(call sim_test,$(TEST),$(SEED),$(or $(BUILD),default),$(OUT)/tests/$(TEST).$(SEED).$(or $(BUILD),default).log)
@@ -119,6 +120,12 @@ pnr:
 	  $(call pnr_unit,$$unit,$(OUT)/pnr/$${unit}$(if $(pnr_min),_min),$(if $(pnr_min),Cfg=lmf_pkg::LmfCfgMin)) \
 	    || status=1; \
 	done; exit $$status
+
+# Reference model for the simulator
+$(MODEL_LIB): $(MODEL_C) $(wildcard dv/model/*.h)
+	@mkdir -p $(dir $@)
+	@echo "model: compiling $@"
+	@gcc -w -O1 -shared -fPIC -Idv/tb -Idv/tests -o $@.tmp $(MODEL_C) && mv $@.tmp $@
 
 # Planted one-line faults against their tests
 mutants:
