@@ -15,18 +15,19 @@ if [ "$total" -eq 0 ]; then
   echo "suite: no test selected for build '${build:-all}'"
   exit 1
 fi
-echo "suite: $total runs, $jobs at a time"
 
-# Run the first line of each build alone, so that parallel runs never compile
-# into one empty build cache at once; then run the rest in parallel. A missing
+# Share the cores between the parallel runs
+cores=$(nproc)
+threads=${SIM_THREADS:-$((cores / jobs > 0 ? cores / jobs : 1))}
+echo "suite: $total runs, $jobs at a time, $threads simulator threads each"
+
+# Run the lines in parallel and add each run's time to its log. A missing
 # PASSED line or a failing exit status is a failure.
-first=$(printf '%s\n' "$selected" | awk '!seen[$3]++')
-rest=$(printf '%s\n' "$selected" | awk 'seen[$3]++')
-for lines in "$first" "$rest"; do
-  [ -n "$lines" ] || continue
-  printf '%s\n' "$lines" | xargs -P "$jobs" -L 1 sh -c \
-    "$run_one TEST=\$0 SEED=\$1 BUILD=\$2 >/dev/null 2>&1; echo \"done: \$0 seed \$1 build \$2\""
-done
+export logs
+printf '%s\n' "$selected" | xargs -P "$jobs" -L 1 sh -c \
+  "start=\$(date +%s); $run_one TEST=\$0 SEED=\$1 BUILD=\$2 SIM_THREADS=$threads >/dev/null 2>&1; \
+  seconds=\$((\$(date +%s) - start)); echo \"run time \$seconds s\" >> \"\$logs/\$0.\$1.\$2.log\"; \
+  echo \"done: \$0 seed \$1 build \$2, \$seconds s\""
 
 passed=0
 failed=0
