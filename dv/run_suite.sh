@@ -21,11 +21,12 @@ cores=$(nproc)
 threads=${SIM_THREADS:-$((cores / jobs > 0 ? cores / jobs : 1))}
 echo "suite: $total runs, $jobs at a time, $threads simulator threads each"
 
-# Run the lines in parallel and add each run's time to its log. A missing
-# PASSED line or a failing exit status is a failure.
+# Run the lines in parallel and add each run's time to its log. A log left
+# from an earlier run is removed first, so that it cannot pass for this one. A
+# missing PASSED line or a failing exit status is a failure.
 export logs
 printf '%s\n' "$selected" | xargs -P "$jobs" -L 1 sh -c \
-  "start=\$(date +%s); $run_one TEST=\$0 SEED=\$1 BUILD=\$2 SIM_THREADS=$threads >/dev/null 2>&1; \
+  "rm -f \"\$logs/\$0.\$1.\$2.log\"; start=\$(date +%s); $run_one TEST=\$0 SEED=\$1 BUILD=\$2 SIM_THREADS=$threads >/dev/null 2>&1; \
   seconds=\$((\$(date +%s) - start)); echo \"run time \$seconds s\" >> \"\$logs/\$0.\$1.\$2.log\"; \
   echo \"done: \$0 seed \$1 build \$2, \$seconds s\""
 
