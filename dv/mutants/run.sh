@@ -6,7 +6,10 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${TABLE:-$here/table.tsv}
 out=$(mkdir -p "${OUT:-$root/build}/mutants" && cd "${OUT:-$root/build}/mutants" && pwd)
+suite_logs=$(dirname "$out")/tests
 jobs=${JOBS:-2}
+cores=$(nproc)
+threads=${SIM_THREADS:-$((cores / jobs > 0 ? cores / jobs : 1))}
 timeout_factor=${TIMEOUT_FACTOR:-10}
 max_waivers=2
 target_rows=30
@@ -22,7 +25,8 @@ run_test() {
   local copy=$1 test=$2 seed=$3 build=$4 limit=$5 build_dir=$6 start status
   start=$(date +%s)
   (cd "$copy" && timeout --kill-after=10 "$limit" make --no-print-directory run-one \
-    TEST="$test" SEED="$seed" BUILD="$build" OUT="$build_dir") >"$copy/make.$test.$seed.$build.log" 2>&1
+    TEST="$test" SEED="$seed" BUILD="$build" OUT="$build_dir" SIM_THREADS="$threads") \
+    >"$copy/make.$test.$seed.$build.log" 2>&1
   status=$?
   echo "$status $(($(date +%s) - start))"
 }
@@ -51,12 +55,19 @@ table_rows() {
   awk -F'\t' '$1 ~ /^M[0-9]+$/ { print $1 "\t" $3 "\t" $4 "\t" $7 "\t" $8 "\t" $9 "\t" $11 }' "$table"
 }
 
-# Baseline: run one suite line on the unmutated copy
+# Baseline: take the suite's pass of the line when no source has changed since,
+# or else run the line on the unmutated copy
 baseline_one() {
   local test=$1 seed=$2 build=$3 result status seconds
-  # Parallel compiles into one fresh cache were seen to lose tests, so each
-  # baseline line builds in a folder of its own.
-  local build_dir=$out/base/build.$test.$seed.$build
+  local log=$suite_logs/$test.$seed.$build.log build_dir=$out/base/build
+  if [ -f "$log" ] && grep -q "^TEST $test SEED $seed BUILD $build PASSED" "$log" \
+      && grep -qx "simulator exit status 0" "$log" && grep -qE '^run time [0-9]+ s$' "$log" \
+      && [ -z "$(find "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" -newer "$log" -print -quit)" ]; then
+    seconds=$(awk '/^run time [0-9]+ s$/ { print $3 }' "$log" | tail -1)
+    echo "$test $seed $build passed $seconds" >"$out/base/$test.$seed.$build.result"
+    echo "baseline: $test seed $seed build $build passed in the suite run in ${seconds}s"
+    return 0
+  fi
   read -r status seconds < <(run_test "$out/base" "$test" "$seed" "$build" 1800 "$build_dir")
   result=$(judge "$status" "$build_dir/tests/$test.$seed.$build.log" "$test" "$seed" "$build")
   echo "$test $seed $build $result $seconds" >"$out/base/$test.$seed.$build.result"
@@ -123,10 +134,11 @@ case "${1:-all}" in
 esac
 
 export -f make_copy run_test judge table_rows baseline_one mutant_one
-export root table out timeout_factor
+export root table out suite_logs threads timeout_factor
 
 rows=$(table_rows)
-echo "mutants: $(printf '%s\n' "$rows" | grep -c .) rows from $table, $jobs at a time, scratch copies in $out"
+echo "mutants: $(printf '%s\n' "$rows" | grep -c .) rows from $table, $jobs at a time," \
+  "$threads simulator threads each, scratch copies in $out"
 rm -f "$out"/*.result
 
 # Take the parts of the repository that a test needs, once, so that edits
@@ -135,8 +147,11 @@ rm -rf "$out/source"
 mkdir -p "$out/source"
 cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$out/source/" || exit 1
 
-# Check every row's test on the unmutated copy
+# Check every row's test on the unmutated copy, with the model library built
+# once before the parallel runs
 make_copy "$out/base"
+(cd "$out/base" && make --no-print-directory OUT="$out/base/build" "$out/base/build/model/libmodel.so") \
+  >"$out/base/model.log" 2>&1 || { echo "FAILED: the reference model does not build, see $out/base/model.log"; exit 1; }
 printf '%s\n' "$rows" | cut -f6 | sort -u | xargs -r -P "$jobs" -L 1 bash -c 'baseline_one "$@"' _
 bad_baseline=0
 while read -r test seed build result _; do
