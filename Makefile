@@ -14,6 +14,7 @@ MODEL_LIB = $(OUT)/model/libmodel.so
 SUITE := dv/tests/suite.txt
 TOPS := lmf_top lmf_top_min
 UNIT ?=
+COVERAGE_RUNS ?= dv/coverage/runs.txt
 
 # Units of each build that hold logic, laid out one at a time
 PNR_UNITS := lmf_csr lmf_qos lmf_coh_port lmf_axi_port lmf_subch lmf_rob
@@ -90,9 +91,10 @@ elab:
 	  $(call elab_check,$$top,$(OUT)/elab/$$top.log) || exit 1; \
 	done
 
-# Line, branch and cover-point coverage of both builds under Verilator
+# Line, branch and cover-point coverage of both builds under Verilator, on the
+# suite lines of COVERAGE_RUNS
 coverage:
-	@dv/coverage/run_coverage.sh $(OUT)/coverage $(JOBS)
+	@COVERAGE_RUNS=$(COVERAGE_RUNS) dv/coverage/run_coverage.sh $(OUT)/coverage $(JOBS)
 
 # Synthesize both builds at the slow corner, outside CI
 synth:

@@ -5,12 +5,28 @@ set -u
 out=$1
 jobs=$2
 suite=dv/tests/suite.txt
+runs=${COVERAGE_RUNS:-dv/coverage/runs.txt}
 builds="default min"
 limit=${COVERAGE_TEST_TIMEOUT:-900}
 
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 start=$(date +%s)
+
+# Check the list against the suite: every line must be a suite line, and every
+# test and build of the suite must have a line
+[ -f "$runs" ] || { echo "coverage: no list of runs $runs"; exit 1; }
+stray=$(awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) suite[$1 " " $2 " " $3] = 1; next }
+  /^[[:space:]]*(#|$)/ { next }
+  !(($1 " " $2 " " $3) in suite) { print "  " $1 " seed " $2 " build " $3 }' "$suite" "$runs")
+missing=$(awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) listed[$1 " " $3] = 1; next }
+  /^[[:space:]]*(#|$)/ { next }
+  !(($1 " " $3) in listed) && !seen[$1 " " $3]++ { print "  " $1 " build " $3 }' "$runs" "$suite")
+if [ -n "$stray" ] || [ -n "$missing" ]; then
+  [ -z "$stray" ] || printf 'coverage: lines of %s not in the suite:\n%s\n' "$runs" "$stray"
+  [ -z "$missing" ] || printf 'coverage: tests of the suite without a line in %s:\n%s\n' "$runs" "$missing"
+  exit 1
+fi
 
 # Compile the reference model once for both builds
 echo "coverage: compiling the reference model"
@@ -53,10 +69,12 @@ for build in $builds; do
 done
 [ "$status" -eq 0 ] || exit 1
 
-# Run every suite line of both builds
-selected=$(grep -vE '^\s*(#|$)' "$suite")
+# Take the suite lines of the list, with their flags from the suite
+selected=$(awk 'NR == FNR { if ($0 !~ /^[[:space:]]*(#|$)/) listed[$1 " " $2 " " $3] = 1; next }
+  /^[[:space:]]*(#|$)/ { next }
+  ($1 " " $2 " " $3) in listed' "$runs" "$suite")
 total=$(printf '%s\n' "$selected" | grep -c .)
-echo "coverage: builds done after $(( $(date +%s) - start )) s; $total runs, $jobs at a time"
+echo "coverage: builds done after $(( $(date +%s) - start )) s; $total runs from $runs, $jobs at a time"
 export out limit
 printf '%s\n' "$selected" | xargs -P "$jobs" -L 1 sh -c '
   test=$0 seed=$1 build=$2
