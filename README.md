@@ -65,15 +65,16 @@ The C register header is `include/lmf_regs.h`.
 | Command | What it does |
 | --- | --- |
 | `make lint` | Verible formatting of every RTL file, then Verilator `-Wall` and slang on both builds |
-| `make test` | Unit benches, then the suite of `dv/tests/suite.txt` on both builds |
+| `make test` | Unit benches, then every line of the suite `dv/tests/suite.txt` on both builds, `JOBS` runs at a time (the machine's cores by default) |
 | `make test BUILD=min` | The suite on the min build (no coherent port, forwarding or QoS) |
 | `make test TEST=coh_starve SEED=11` | One test on one seed (`BUILD=min` for the min build) |
 | `make test TEST=dt_sweep` | Sweeps the dynamic-threshold alphas and prints measured class occupancy next to the model's |
 | `make unit` | Unit benches of the scheduler, the ROB and the write buffer |
 | `make elab` | Elaboration for synthesis: no latch, loop, undriven or multiply driven net |
-| `make coverage` | The suite under Verilator on both builds: line, branch and cover-point coverage against 90% |
+| `make coverage` | The suite lines of `dv/coverage/runs.txt` under Verilator (one seed of every test and build, and one more seed that reaches a branch the others miss): line, branch and cover-point coverage against 90% |
+| `make coverage COVERAGE_RUNS=dv/tests/suite.txt` | The same on every line of the suite (outside CI) |
 | `make formal` | Proofs of the age matrix, starvation counters, free list, credit counter and hazard tails at 8 entries |
-| `make mutants` | Plants each one-line fault of `dv/mutants/table.tsv` in a scratch copy and runs its test |
+| `make mutants` | Plants each one-line fault of `dv/mutants/table.tsv` in a scratch copy and runs its test, after a pass of each test on the unmutated design (taken from `make test` when no source has changed since) |
 | `make synth` | Synthesis of both builds at the ASAP7 slow corner (outside CI) |
 | `make gate` | The synthesized netlists of both builds in the simulator: reset from an unknown state, then `rd_smoke` and `wr_random` (outside CI, after `make synth`) |
 | `make pnr` | Synthesis, then place and route of each unit of the default build at full size under the stock OpenROAD-flow-scripts flow for ASAP7 (`BUILD=min` for the min build, `UNIT=name` for one unit; outside CI) |
@@ -81,7 +82,15 @@ The C register header is `include/lmf_regs.h`.
 | `make synth-equiv` | Proves each unit's synthesized netlist equal to its RTL (outside CI) |
 | `make model` | The ordering models (outside CI, needs the Debian package `rumur`) |
 
-CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`. The
+CI runs `.ci/run`, which runs `make lint test elab coverage formal mutants`
+with `JOBS` set to the number of cores and prints the time of each step. The
+suite and the mutants give each run the cores divided by `JOBS` as simulator
+threads, and you can set `SIM_THREADS` to change that. CI runs every line of
+the suite in the simulator, but only the lines of `dv/coverage/runs.txt` under
+Verilator, which covered the same lines, branches and cover points as the
+whole suite when they were chosen. The whole suite
+under Verilator, synthesis, gate-level simulation, layout, the equivalence of
+netlists and the ordering models are left to their own targets above. The
 tools behind each step and their versions are listed in `tools/README.rst`.
 
 The documents are in `doc/`: the interface specification (`interface.rst`), the
