@@ -10,9 +10,11 @@ RTL_F := rtl/rtl.f
 SIM_F := rtl/sim.f
 TB_F := dv/tb/tb.f
 MODEL_C := $(filter-out dv/model/test_%,$(wildcard dv/model/*.c))
+MODEL_LIB = $(OUT)/model/libmodel.so
 SUITE := dv/tests/suite.txt
 TOPS := lmf_top lmf_top_min
 UNIT ?=
+COVERAGE_RUNS ?= dv/coverage/runs.txt
 
 # Units of each build that hold logic, laid out one at a time
 PNR_UNITS := lmf_csr lmf_qos lmf_coh_port lmf_axi_port lmf_subch lmf_rob
@@ -40,11 +42,16 @@ lint-format:
 	  verible-verilog-format $$file | cmp -s - $$file || { echo "lint: $$file differs from the formatter's output"; status=1; }; \
 	done; exit $$status
 
+# Lint both tops at once, then print their logs
 lint-verilator:
-	@for top in $(TOPS); do \
+	@mkdir -p $(OUT)/lint
+	@pids=; for top in $(TOPS); do \
 	  echo "lint: verilator -Wall, top $$top"; \
-	  verilator --lint-only -Wall --top-module $$top -f $(SIM_F) -f $(RTL_F) || exit 1; \
-	done
+	  verilator --lint-only -Wall --top-module $$top -f $(SIM_F) -f $(RTL_F) > $(OUT)/lint/$$top.log 2>&1 & \
+	  pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	cat $(addprefix $(OUT)/lint/,$(addsuffix .log,$(TOPS))); exit $$status
 
 lint-slang:
 	@for top in $(TOPS); do \
@@ -54,14 +61,14 @@ lint-slang:
 
 # Run one test, or the suite of one build (both builds when BUILD is empty)
 ifeq ($(TEST),)
-test: unit
+test: unit $(MODEL_LIB)
 	@mkdir -p $(OUT)/tests
 	@dv/run_suite.sh $(SUITE) "$(BUILD)" $(JOBS) $(OUT)/tests "$(MAKE) --no-print-directory run-one"
 else
 test: run-one
 endif
 
-run-one:
+run-one: $(MODEL_LIB)
 	@mkdir -p $(OUT)/tests
 	@echo "test: $(TEST) seed $(SEED) build $(or $(BUILD),default)"
 	@$(call sim_test,$(TEST),$(SEED),$(or $(BUILD),default),$(OUT)/tests/$(TEST).$(SEED).$(or $(BUILD),default).log)
@@ -84,9 +91,10 @@ elab:
 	  $(call elab_check,$$top,$(OUT)/elab/$$top.log) || exit 1; \
 	done
 
-# Line, branch and cover-point coverage of both builds under Verilator
+# Line, branch and cover-point coverage of both builds under Verilator, on the
+# suite lines of COVERAGE_RUNS
 coverage:
-	@dv/coverage/run_coverage.sh $(OUT)/coverage $(JOBS)
+	@COVERAGE_RUNS=$(COVERAGE_RUNS) dv/coverage/run_coverage.sh $(OUT)/coverage $(JOBS)
 
 # Synthesize both builds at the slow corner, outside CI
 synth:
@@ -114,6 +122,12 @@ pnr:
 	  $(call pnr_unit,$$unit,$(OUT)/pnr/$${unit}$(if $(pnr_min),_min),$(if $(pnr_min),Cfg=lmf_pkg::LmfCfgMin)) \
 	    || status=1; \
 	done; exit $$status
+
+# Reference model for the simulator
+$(MODEL_LIB): $(MODEL_C) $(wildcard dv/model/*.h)
+	@mkdir -p $(dir $@)
+	@echo "model: compiling $@"
+	@gcc -w -O1 -shared -fPIC -Idv/tb -Idv/tests -o $@.tmp $(MODEL_C) && mv $@.tmp $@
 
 # Planted one-line faults against their tests
 mutants:
