@@ -31,11 +31,14 @@ burst per cycle.
 
 Release 1.0 of the block has every feature of the table below, in the builds
 (`lmf_top` and `lmf_top_min`) that the table names, and no known data
-corruption or hang. Since the release, each port's read queues are 32 lines
-deep, AXI writes are admitted only with their line's data, AXI reads and
-writes share one cap per bank, the entries a coherent request waits for
-are scheduled with it, and the block is aware of same-bank refresh, the first
-of the requirements' later features. Every change was checked with lint, the suite and the
+corruption or hang. Since the release, AXI writes are admitted only with
+their line's data, AXI reads and writes share one cap per bank, the entries a
+coherent request waits for are scheduled with it, and the block is aware of
+same-bank refresh, the first of the requirements' later features. Each port's
+read queues now hold as many lines as its order ring, so a backlog in one
+subchannel never stops its lines for the other. The ROB line rule decides from
+registered counts, a full bank hands its last place to the ports in turn, and
+coherent read data leaves the ROB in the order it arrived, within 40 cycles. Every change was checked with lint, the suite and the
 unit benches, elaboration, coverage, formal proofs and mutants in CI, and
 with the layout of the units it changed outside CI. The targets that the
 block misses, and the limits of its checks, are in Known issues.
@@ -44,15 +47,15 @@ block misses, and the limits of its checks, are in Known issues.
 
 | Feature | Build |
 | --- | --- |
-| AXI4 slaves: INCR, WRAP, narrow bursts with strobes masked to the beat's lanes, 64 reads and 64 writes outstanding, 32-line read queues per subchannel, write lines collected in two line buffers and admitted with their data, posted writes, per-ID order, error responses | both |
+| AXI4 slaves: INCR, WRAP, narrow bursts with strobes masked to the beat's lanes, 64 reads and 64 writes outstanding, 64-line read queues per subchannel behind the RAM wrapper, so that a full queue never stops the other subchannel's lines, write lines collected in two line buffers and admitted with their data, posted writes, per-ID order, error responses | both |
 | Address map with programmable bit selects, XOR bank hashing and capacity check | both |
-| Admission with four classes, reserves and dynamic thresholds (alpha 1/8 to 8) checked from registered counts, per-port ROB reserves with a shared part and caps, one per-bank cap on AXI reads and writes together | both |
+| Admission with four classes, reserves and dynamic thresholds (alpha 1/8 to 8) checked from registered counts, per-port ROB reserves with a shared part and caps decided from registered counts, one per-bank cap on AXI reads and writes together, whose last place goes to the ports in turn in runs sized by their weights | both |
 | Hazard CAM: same-line chains, merging of writes, order tokens for non-modifiable requests | both |
 | Coherent marks: the entries a coherent request waits for on its line are scheduled in the coherent tier and take no merge or forward | default |
 | Read forwarding from a complete pending write | default |
 | Write buffer with byte enables, one admitted line written per cycle, and its own same-cycle bypass | both |
 | Age-matrix scheduler: qualify, tier and select stages that read only registers, a registered pick for every other unit, read/write modes, starvation and wait counters | both |
-| 128-line ROB with two-copy banks, per-port order rings freed out of order, and forward buffers | both |
+| 128-line ROB with two-copy banks, per-port order rings freed out of order, forward buffers, and coherent read data released in arrival order within 40 cycles of its return | both |
 | Coherent port: credits returned per request, quiesce handshake, ReadLine, WriteFull, WritePartial, a bounded WriteAck wait | default |
 | QoS: token buckets, weighted shares across both subchannels, latency timers | default |
 | Same-bank refresh awareness: per-set refresh levels from the back end, the work of a due set held back (SCH_BANK.REFRESH_AWARE) for at most SCH_BANK.HOLD_LIMIT cycles per rise of the level so that the set runs empty, and a per-set idle output to the back end | both |
@@ -69,7 +72,7 @@ The C register header is `include/lmf_regs.h`.
 | `make test BUILD=min` | The suite on the min build (no coherent port, forwarding or QoS) |
 | `make test TEST=coh_starve SEED=11` | One test on one seed (`BUILD=min` for the min build) |
 | `make test TEST=dt_sweep` | Sweeps the dynamic-threshold alphas and prints measured class occupancy next to the model's |
-| `make unit` | Unit benches of the scheduler, the ROB and the write buffer |
+| `make unit` | Unit benches of the scheduler, the ROB, the write buffer and the RAM FIFO of the read queues |
 | `make elab` | Elaboration for synthesis: no latch, loop, undriven or multiply driven net |
 | `make coverage` | The suite lines of `dv/coverage/runs.txt` under Verilator (one seed of every test and build, and one more seed that reaches a branch the others miss): line, branch and cover-point coverage against 90% |
 | `make coverage COVERAGE_RUNS=dv/tests/suite.txt` | The same on every line of the suite (outside CI) |
