@@ -264,13 +264,6 @@ rob_slow_line         Port 0 reads one line of ID A that the back    More than 6
                       single-line reads of other IDs on other        slots), and A answered ahead of the later
                       banks with two later reads of ID A among       reads of ID A
                       them
-ring_window           Rank r of subchannel 0 held in refresh for     Split phase: every read of subchannel 1
-                      3,000 cycles. Split phase: port 0 sends 40     answered within 2,900 cycles while the
-                      reads of one bank of rank r, beyond a read     bank's reads wait (60 lines, within the
-                      queue's 32 lines, then 20 of subchannel 1.     port's 64 ring slots). Window phase: all
-                      Window phase: port 1 fills the bank's cap,     150 reads of ID 4 answered while the read
-                      port 0 sends one read of ID 3 to it, then      of ID 3 waits, more than the 64 slots
-                      150 reads of ID 4 of subchannel 1, 16 queued
 random_start          Random register contents at start, then        Every control output known from the first
                       random reads and a second reset                reset on, and traffic answered
 ====================  =============================================  ===========================================
@@ -839,14 +832,6 @@ coh_credit_full     Reserves set to 16 coherent, 1 real-time     Every request a
                     ReadData of subchannel 1, released from
                     refresh at the same time, holds back its
                     WriteAck. Four rounds
-coh_rsp_mix         Read latency 20 cycles. Twelve rounds:       Every request answered, with the model's
-                    every rank of both subchannels held in       release bound, order of returned lines and
-                    refresh for 80 cycles while 12 (or 8)        WriteAck timer on every response. The
-                    reads per subchannel are sent, so that       ReadData sent while a WriteAck was owed
-                    they are picked back to back and come back   are counted, and the test fails when there
-                    two lines a cycle, then 4 (or 8)             is none
-                    WriteFulls per subchannel sent as their
-                    data comes back
 coh_mark            The load of ``coh_latency`` for 30,000       As ``coh_latency``, and each C waits at
                     cycles, port 2 keeping 8 reads in flight.    most 256 cycles. An AXI entry ahead of C
                     In turn: an AXI read, or a partial AXI       and picked 5 or more cycles after C's
@@ -1092,8 +1077,9 @@ Turns at a full bank
 --------------------
 
 A bank with ``bank_queue_max`` - 1 AXI entries hands its last place to the
-ports with eligible heads in turn, in runs of up to 16 places per port
-(Interface specification, Admission, Arbitration). The checker in
+ports with eligible heads in turn, in runs of up to 16 places per unit of a
+port's weight, so 16 at the equal weights of these tests (Interface
+specification, Admission, Arbitration). The checker in
 ``dv/tests/lmf_bank_turns.svh`` watches one bank of one subchannel from the
 ports and the event ports, and judges every AXI head that takes a place of
 the bank, also a merged write or a forwarded read:
@@ -1150,14 +1136,6 @@ bank_share      ROB reserves of 16, 16 and 4 lines. Ports 0      Equal weights: 
                 has taken 600 places. Then, in the default       between 0.72 and 0.78
                 build, weights 3, 1 and 1 with port 2 idle: 200
                 places of warm-up and 2,000 measured
-bank_turn       ROB reserves of 16 lines for every port, equal   Every turn at the last place judged in both
-                weights. Three ports: all three keep 8 reads     phases, with every port watched in the
-                each of one row of one bank queued, 600 places.  first and ports 0 and 1 in the second. The
-                Reads and writes: ports 0 and 1 keep 8 reads     second also counts the merges and forwarded
-                each of four lines of the bank queued and        reads, and fails when no write merged
-                send full-line writes of them (30% of cycles,
-                8 outstanding), port 2 reads the other banks,
-                600 places
 ==============  ===============================================  ===========================================
 
 With weights 3:1 the share is decided before the turn and the share account
@@ -1166,13 +1144,134 @@ so arbitration is round robin and only the equal phase runs. Port 2 takes
 part in the equal phase because with two ports alone the round robin already
 alternates at the bank, and the turn would then go unjudged in the case that
 matters. The suite runs ``bank_share`` on seeds 1 and 2 of the default build
-and seed 1 of the min build, and ``bank_turn`` on seed 1 of the default build
-and seed 2 of the min build. ``bank_share`` covers the first case of the
-design review's last table. ``bank_turn`` judges merged writes and forwarded
-reads at the last place only as the traffic brings them. The bound of 2(k - 1)
-takings by other ports for a head behind its port's write, two writes of one
-line in one cycle at the last place, and heads presented in the cycles around
-a free are not yet aimed at by a directed phase.
+and seed 1 of the min build. ``bank_share`` covers the first case of the
+design review's table of the turn, and ``bank_turn`` below aims at the others.
+
+Turns, the read window and coherent release
+-------------------------------------------
+
+These directed tests check three rules of the interface specification that
+need exact timing: the turn at a full bank's last place (Admission,
+Arbitration), the read lines a port passes while one line waits (AXI ports,
+Bursts and line requests) and the release of coherent read data beside owed
+WriteAcks (Coherent port). Each prints its progress and its figures, and each
+fails when the case it is built for does not arise, so that a check cannot
+pass without having run.
+
+``bank_turn`` rebuilds the bank count and the last-served port of every bank
+from the admit and pick events, as the specification defines them. An AXI
+entry counts in admission cycle t when its admit event is in cycle t or
+earlier and its pick event in cycle t or later, a merged write never counts
+and a forwarded read counts until its pick event. Every AXI admission, merged
+and forwarded ones included, must find its bank below ``bank_queue_max``, and
+an admission at a count of ``bank_queue_max`` - 1 is a taking of the last
+place. It makes its port the last-served port with a run of 1, or adds one
+to the run when that port was last served already, and the port first in turn
+is the last-served port while its run is below 16 (its limit at weight 1) and otherwise the port after
+it (port 0 after reset). The test knows
+every line it issued, so it matches each admit event to its port's next line
+of that subchannel and kind, which also checks split order. A port contends in
+cycle t when the head of its read or write queue for the subchannel targets
+the bank, has been there long enough and surely passes the ROB line rule. The
+head time is measured at the start on an idle block, as the cycles from an
+AR, or from a write's last W beat, to its admission (2 and 2 on the current
+design). The ROB line rule is judged on every line of the port whose last R
+beat has not been accepted. A taking is an error when a port that comes
+before the taker, counted from the port first in turn, contended in that
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Test
+     - Stimulus
+     - Checks and measures
+   * - bank_turn
+     - ``bank_queue_max`` 3, equal weights, no token buckets. (a) Ports 0
+       and 1 (24 reads each), then ports 0, 1 and 2 (20 each), stream
+       single-line reads to one bank with 24 extra busy cycles per command,
+       each on a bank not used since reset. Port 1 sends four more, which
+       leaves port 1 first in turn, then the block is reset and ports 0 and
+       1 stream to the first bank again. (b) Ports 1 (then 1 and 2)
+       stream reads to a full bank while port 0 sends a read and a younger
+       read H to it and a full write, once ahead of the reads and once
+       after them. (c) On a bank held for 100 cycles with a
+       write of line L and a read of port 2 in it, ports 0 and 1 write L in
+       turn, then ports 1 and 2 present reads in one cycle and, in the
+       default build, port 0 reads L with the bank full. (d) Ports 0 and 1
+       write one line with partial strobes in the same cycle while its bank
+       holds 2 entries, once on a fresh bank and once after port 1 took the
+       last place. (e) Port 1 took the last place and port 0 waits with a
+       read, and port 1 presents a read from 3 cycles before to 4 cycles
+       after the pick that frees a place. (f) Port B takes the last place
+       while port A waits with a read, and B is admitted to an idle bank
+       just before it presents a read to the full one, for A and B of 0 and
+       1, 1 and 0, and 0 and 2. (g) Port 0 takes the last place, the bank
+       drains to one entry, port 1 takes a place with two left, and ports 0
+       and 1 then present reads in one cycle
+     - Every admission below the cap and every last-place taking by the
+       turn. (a) The first turn after reset, and after the reset, goes to
+       port 0 with two or more ports contending, and every 16(k - 1) + 1
+       takings in a row with all k ports contending hold each port. (b)
+       Between the admission of port 0's first read and that of H, the last
+       place goes to other ports at most 16(k - 1) times and to port 0's
+       other head at most twice. (c) Both writes merge into the pending write and
+       each merge moves the last-served port, port 2 wins a race with port 0
+       after port 1's merge, the read of L is not admitted while the bank is full and is
+       forwarded once a place frees, and L reads back the last merged data.
+       (d) The turn's port is admitted first, the second write later than
+       the next cycle, and the line reads back, per byte, the data of the
+       write admitted later where it wrote the byte. (e) Port 1 takes the
+       place whenever its head was there in the cycle the place freed, and
+       cases from 1 cycle before to 2 cycles after the free are all seen.
+       (f) The freed place goes to port B. (g) The last place goes to port
+       0, because a place taken with two left does not move the last-served
+       port. Case (f) tells the turn from a round robin over all admissions
+   * - ring_window
+     - Port 0 reads X0 (ID A) from a held bank: the bank full with three
+       reads of port 1 while its rank is in an all-bank refresh, or every
+       back-end credit of its subchannel spent and none returned. Then 63
+       single-line ID B reads to the other subchannel and a 64th once they
+       are answered, for each kind of hold. Then, for each hold, X0
+       followed by 31 two-line ID A bursts (one line in each subchannel, on
+       banks of their own), one more ID A line and a further ID A read.
+       Last, X0 and 40 more reads wait in the held subchannel while 23 ID B
+       reads go to the other
+     - The 63 ID B reads and then the 64th are admitted and answered while
+       X0 waits. With ID A only, all 32 later lines of the other subchannel
+       are admitted, the further read is accepted on AR but not admitted
+       while X0 waits, and every line is answered in order after the hold.
+       The 23 ID B reads are answered while 41 lines wait in the held
+       subchannel. Data of every read against the memory pattern
+   * - coh_rsp_mix
+     - Default build. The home node sends 16 reads per subchannel while
+       every read return is held, and both back ends then return one line
+       per cycle from the same cycle. Three more rounds add 16 full writes
+       per subchannel that go out on the credits the read data frees, and
+       three send 8 reads per subchannel and then 8 writes per subchannel as
+       the returns are released, so that many WriteAcks are owed at once
+     - Every ReadData within t + 1 to t + 40 of its line's ``be_ret`` cycle
+       t, in return order with subchannel 0 first in a cycle. A cycle in
+       which a line has waited past the shortest return-to-ReadData path
+       and no ReadData goes must carry a WriteAck, and no 9 cycles in a row
+       hold two such cycles. While a WriteAck is owed in cycle t, one of
+       t + 1 to t + 11 carries one, and each subchannel's WriteAcks come in
+       admit order. Fails unless every returned line is checked and each
+       round with writes holds ReadData back at least once
+
+The head time of ``bank_turn`` makes its turn check exact only while a port's
+queue presents a new head in the cycle after the old one is admitted. A design
+that takes longer would show a turn error that you should compare with the
+waveform before you call it a fault. The test reads ``bank_queue_max`` at its
+reset value and does not cover a weighted share or a token bucket at the
+turn, which ``bank_share`` does.
+
+In the ID A cases of ``ring_window`` the ROB line rule and the class rule also
+limit what is admitted: in the credit hold, X0's subchannel takes 22 (default
+build) or 30 (min build) best-effort entries before the class rule refuses,
+which the test prints and does not check. The further ID A read is the 65th
+line of the port and its 35th burst, so only the ring can hold it back.
 
 Performance targets
 -------------------
