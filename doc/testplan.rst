@@ -1630,7 +1630,11 @@ built with Verilator, which measures both. You run it with
 
 The target compiles the reference model, builds both shipped configurations
 with line, branch and covergroup coverage, and runs every line of
-``dv/tests/suite.txt`` on the binary of its build, ``JOBS`` runs at a time. It
+``dv/coverage/runs.txt`` on the binary of its build, ``JOBS`` runs at a time.
+That list holds one seed of every test and build of the suite, and the head of
+the file gives the reason for each choice. It fails when a listed line is not
+in the suite or a test and build of the suite has no line in it. Set
+``COVERAGE_RUNS=dv/tests/suite.txt`` to run every line of the suite. It
 then merges the data of each build with ``verilator_coverage``, writes
 annotated sources to ``OUT/coverage/<build>/annotated``, and prints the
 figures of each build against the target of 90% for lines and for branches,
