@@ -123,8 +123,10 @@ unless stated.
 | Coherent wait with same-bank refresh, AXI ports saturating one bank | at most 256 cycles (the specification's bound is 218) | 141 to 149 cycles (`coh_latency_sb`, seeds 1 to 5) | `make test TEST=coh_latency_sb SEED=n` |
 | Write lines admitted, one port, full-width INCR bursts | one line per cycle | 0.998 (default), 1.000 (min) over 800 lines | `make test TEST=wr_line_rate` |
 | Bandwidth shares, weights 3:1 | 75/25 within 3 points | 75.0/25.0 over 20,000 lines | `make test TEST=bw_share` |
-| Row hits against greedy FR-FCFS | at least 90% | 92.5% (both builds) | `make test TEST=row_hits` |
-| ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.990 lines per cycle | `make unit` |
+| Row hits against greedy FR-FCFS | at least 90% | 96.2% (both builds); 84.8% with a turn of one place per port at a full bank, which the runs replaced | `make test TEST=row_hits` |
+| ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.991 lines per cycle | `make unit` |
+| Coherent read data, back-end return to ReadData | at most 40 cycles (the specification's bound) | 6 to 16 cycles in `coh_random` and `release_soak`, 21 in `coh_rsp_mix` with returns of two lines a cycle and WriteAcks owed; 35 to the ROB's output in the full-rate phase of the ROB bench | `make test TEST=coh_rsp_mix`, `make unit` |
+| Turns at a full bank's last place | every port with an eligible head at least once in every 16 W + 1 takings (the specification's rule) | no wrong turn among 727 judged in `bank_share` and 347 in `refresh_sb_stream`; longest run 16 at equal weights and 48 at 3:1, where port 0 takes 75.2% of 2,000 places | `make test TEST=bank_share SEED=n` |
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 68 of 68 cover points; min: 99.9%, 95.8%, 62 of 68 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 36 mutants: 30 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
