@@ -113,7 +113,8 @@ unless stated.
 | --- | --- | --- | --- |
 | Idle latency, AR to dispatch | at most 6 cycles | 6 cycles | `make test TEST=idle_latency` |
 | Idle latency, AW with data to dispatch | at most 6 cycles | 6 cycles | `make test TEST=wr_idle_latency` |
-| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.975 or more on both subchannels on seeds 1 to 20 of each build (seed 17: 0.975; seeds 5 and 6: 0.978 default, 0.979 min); under Verilator seed 9 misses with 0.968 and 0.969, see Known issues | `make test TEST=dispatch_rate SEED=n` |
+| Sustained dispatch, random reads, 3 ports | at least 0.97 per subchannel per cycle | 0.972 or more on both subchannels on seeds 1 to 20 of each build (seed 4: 0.972 default, 0.973 min); under Verilator every seed but 9 gives 0.976 or more, and seed 9 misses with 0.968 (default) and 0.969 (min), see Known issues | `make test TEST=dispatch_rate SEED=n` |
+| Sustained dispatch, random reads, 3 ports, one AXI ID per port | at least 0.97 per subchannel per cycle | 0.690 to 0.758 (default) and 0.911 to 0.953 (min) on seeds 1 to 20, see Known issues | `make test TEST=dispatch_rate_one_id SEED=n` |
 | Coherent wait, admission to dispatch, AXI ports saturating one bank with row hits | at most 256 cycles (the specification's bound is 244) | 217 to 227 cycles on seeds 1 to 10, with 4 of the 16 coherent reads per subchannel on the saturated bank; 408 cycles with all 16 there (`coh_starve`, see Known issues) | `make test TEST=coh_latency SEED=n` |
 | Coherent wait, AXI ports saturating one bank with row-hit writes, or reads and writes | at most 256 cycles | 214 to 227 cycles (`coh_latency_writes`, seeds 1 to 10) and 217 to 227 cycles (`coh_latency_mixed`, seeds 1 to 10) | `make test TEST=coh_latency_mixed SEED=n` |
 | Coherent wait with AXI entries ahead on the coherent request's line, and beside a stream of AXI reads and partial writes to a coherent write's line | at most 256 cycles | 215 to 224 cycles (`coh_mark`, seeds 1 to 5) | `make test TEST=coh_mark SEED=n` |
@@ -129,11 +130,11 @@ unless stated.
 | Turns at a full bank's last place | every port with an eligible head at least once in every 16 W + 1 takings (the specification's rule) | no wrong turn among 727 judged in `bank_share` and 347 in `refresh_sb_stream`; longest run 16 at equal weights and 48 at 3:1, where port 0 takes 75.2% of 2,000 places | `make test TEST=bank_share SEED=n` |
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 68 of 68 cover points; min: 99.9%, 95.8%, 62 of 68 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
-| Mutants | every one killed or proved equivalent, at most two waived | 36 mutants: 30 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
-| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+34 ps default, +94 ps min); the netlist before repair misses by 194.0 ps (default) and 218.8 ps (min) in admission's ROB line rule into the hazard CAM, see Known issues | `make synth` |
+| Mutants | every one killed or proved equivalent, at most two waived | 39 mutants: 33 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
+| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+89 ps default, +115 ps min); the netlist before repair misses by 266.8 ps (default) and 220.6 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 936.6 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
 | Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -0.8 ps (subchannel, a miss, see Known issues) and +53.7 ps (min subchannel), worst hold slack at BC +23.8 ps; the port, the subchannel and the CSR of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port of both builds again after the write admission rework and the subchannel and the CSR of both builds again with same-bank refresh awareness and its hold limit | `make pnr-equiv` |
-| Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed | `make gate` |
+| Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed, on the design as it stands | `make gate` |
 
 Not run: simulation of a routed netlist, a layout of the whole block in one
 run (see `syn/README.rst`, Layout), and a DRC or LVS deck beyond the
