@@ -147,22 +147,30 @@ Each failing test below stays in the suite and is marked `known` in
 a hang: every response matches the reference model and every request
 completes.
 
-- Sustained dispatch misses 0.97 under Verilator on one seed. Each port
-  splits its read lines in order into two 32-line queues, one per
-  subchannel, and holds at most 64 bursts and 64 ring slots, so a subchannel
-  that gets fewer lines of the random stream over the window falls short once
-  the busier side's backlog fills them. In the simulator every seed from 1 to
-  20 of both builds passes, the worst at 0.975 (seed 17), a margin of 0.005.
-  Under Verilator, where each seed draws another random case, seed 9 offers
-  subchannel 0 about 3.5% fewer lines than subchannel 1 and gives 0.968
-  (default) and 0.969 (min); it is listed in `dv/coverage/known.txt`. Depth 64
-  and a ring and burst table of 128 did not raise the worst seed, so the next
-  step is a splitter that can pass a blocked line. The ROB lines bind rarely:
-  in the default build the ports hold 43 to 46 of a half's 48 AXI lines on
-  average, and the ROB line rule refuses a read head in 2 to 50 of the 10,000
-  cycles of the window (none in the min build). Release 1.0 made three
-  attempts at the figure (QoS holds, admission at a ROB line's free, per-port
-  ROB reserves); the deeper read queues are the fourth.
+- Sustained dispatch misses 0.97 under Verilator on one seed. Under
+  Verilator, where each seed draws another random case, seed 9 offers
+  subchannel 0 only 9,661 lines of the window against 10,006 for subchannel
+  1, and gives 0.968 (default) and 0.969 (min) on subchannel 0 while
+  subchannel 1 picks 0.999. The splitters no longer stop on a full read
+  queue (0 cycles), and every port holds its 64 outstanding bursts for about
+  3,400 of the 10,000 cycles, so the ports take new reads only as old ones
+  finish. The lines then enter in the stream's own mix, and subchannel 0
+  cannot pick more than about 9,661/10,006 of subchannel 1's rate. Only more
+  than 64 outstanding reads per port would raise it, which the AXI ports'
+  limit of the specification rules out. In the simulator every seed from 1
+  to 20 of both builds passes, the worst at 0.972 (seed 4), and under
+  Verilator every other seed gives 0.976 or more. Seed 9 is listed in
+  `dv/coverage/known.txt`. Release 1.0 made three attempts at the figure,
+  the deeper read queues were the fourth and a splitter that passes a
+  blocked line the fifth.
+- Sustained dispatch with one AXI ID per port misses 0.97 on every seed:
+  0.690 to 0.758 in the default build and 0.911 to 0.953 in the min build
+  (`dispatch_rate_one_id`, all 40 runs marked known). A port releases its
+  lines in AR order, so every line it holds in a half waits for its oldest
+  read, and the ROB line rule refuses its heads once it holds its reserve
+  and its part of the shared lines (48 AXI lines per half in the default
+  build, 64 in the min build). The sustained-dispatch target is measured with
+  IDs spread over 16 values, as `dispatch_rate` does.
 - Sustained dispatch with same-bank refresh misses 0.97 on two seeds of the
   default build, after two attempts. `refresh_sb` seed 1 gives 0.966 on
   subchannel 0 with REFRESH_AWARE set and 0.968 with it clear, so awareness
@@ -198,13 +206,16 @@ completes.
   to 1,823 cycles under saturating traffic, with or without the held W data,
   while every coherent request meets 256 cycles.
 - The written netlist of the whole design misses 2.78 ns before layout repair
-  by 194.0 ps (default) and 218.8 ps (min), in the ROB line rule of admission
-  on its way into the hazard CAM (`syn/README.rst`, What still fails in the
-  netlist).
-  The routed layout of every unit meets the clock at both corners, so the
-  miss is listed for the record: the two attempts at it (the registered pick,
-  then the ROB ring, address map and row-hit changes) leave the ROB line rule
-  unregistered.
+  by 266.8 ps (default) and 220.6 ps (min) between registers. The ROB line
+  rule is off these paths now. They start at bank tracking's copy of the bank
+  cap or at the registered admission and run through the bank flags and the
+  turn at a full bank's last place into the hazard CAM. In the default build
+  the back-end return reaches the ROB's coherent release queue in 936.6 ps
+  too many, behind a high-fanout net that the netlist leaves unsized
+  (`syn/README.rst`, What still fails in the netlist). The routed layout of
+  every unit meets the clock at both corners, so the miss is listed for the
+  record. Registering the bank flags a cycle ahead, as the ROB line rule now
+  is, would take the turn off the path.
 - The layout is unit by unit. The paths between units are timed at each
   unit's ports with 70% of the period on each side, and the top-level route,
   the reset synchronizer and the few gates of `lmf_top` are not laid out.
@@ -214,40 +225,36 @@ completes.
   whole.
   The platform has one Liberty view of the register-file macro, which is used
   at both corners.
-- Under Verilator, `release_soak` seed 4 of the default build fails: the
-  reference model flags four WriteAcks sent while the ReadData of one
-  coherent read waits, 22 cycles after its data came back from the back end.
-  The response port sends a WriteAck only when the ROB presents no line, so
-  the ROB had not yet passed that line to the port. The model counts a
-  coherent read as ready 16 cycles after its return, which the specification
-  does not bound, and why the ROB held the line longer is not yet known. The
-  case is listed in `dv/coverage/known.txt`; it fails on the feature branch
-  before the hold limit too and passes on the release design.
 - A back end that keeps a set's due level high while it cannot refresh the
   set, against the interface's rules for the level, still costs the set's
   work up to SCH_BANK.HOLD_LIMIT cycles (128 at reset) per rise of the level.
   In `refresh_sb_owed`, where every set owes 1 to 3 refreshes, reads wait up
   to 444 cycles with the level kept high against 231 with the rules kept.
   No test aims at the cycle in which the limit ends a hold after a reset.
-- Admission does not share a full bank fairly between two ports. In
-  `refresh_sb_stream`, ports 0 and 1 both keep reads of one capped bank
-  queued, and port 1 completed 9 of them against port 0's 207, one read
-  waiting 2,407 cycles, while port 2 was admitted almost every cycle.
-  AXI reads have no latency bound in the specification (above).
-- The layout of the default build's subchannel misses setup at WC by 0.8 ps
-  (total -1.0 ps on two endpoints), on its path from the ROB's freed lines
-  through the ROB line rule into the hazard CAM, after two attempts on the
-  design with the hold limit: -11.6 ps, then -0.8 ps once the class fields
-  were copied into admission through a register. Hold buffers at BC on the
-  unit's input paths sit on this path (`syn/README.rst`, Layout). The min
-  build's subchannel meets the clock by +53.7 ps.
 - The reference model does not flag a mode that should have changed but did
   not, counts wait-limit urgency for coherent reads only, judges AXI rivals in
   a settled mode only, never counts a coherent write's data as complete or a
   forwarded read as a rival in the tier check, accepts either outcome where a
   merge or forward depends on the select stage's candidates, and does not
   check the rest of the quiesce handshake, QoS weights and buckets, or the
-  registers (`dv/model/README.rst`, Limits).
+  registers (`dv/model/README.rst`, Limits). It checks the coherent release
+  bound only on reads with a back-end return, and keeps its own 16 cycles for
+  forwarded coherent reads, whose arrival in the ROB no port shows.
+- A full bank hands its last place to the ports in runs of 16 places per unit
+  of weight, so each waiting port is admitted there at least once in every
+  16 W + 1 takings (W the other ports' weights), not once in every k as a
+  turn of one place per port would give. That turn cut sequential streams
+  that meet in one bank into alternate row misses, and `row_hits` fell to
+  84.8% of the greedy FR-FCFS count, below the requirements' 90%. In
+  `refresh_sb_stream` the longest read now waits 860 cycles from AR to R
+  against 2,407 before the turn. The weighted share alone does not hold the
+  lighter port back at a full bank, because a port that waits for another's
+  run stops counting for the share after 15 cycles, so the runs carry the
+  weights there.
+- No proof covers the registered ROB line rule or the turn at a full bank.
+  They are checked by concurrent assertions in the simulator, by the turn
+  checker of `bank_share`, `bank_turn` and `refresh_sb_stream`, and by the
+  reference model.
 - The starvation proof covers the counters on the RTL, but the rule that an
   urgent entry holds younger row hits only on a model of the pick, not on the
   real qualify and select stages (`dv/formal/README.rst`).
