@@ -132,7 +132,7 @@ unless stated.
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 39 mutants: 33 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+89 ps default, +115 ps min); the netlist before repair misses by 266.8 ps (default) and 220.6 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 936.6 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
-| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -0.8 ps (subchannel, a miss, see Known issues) and +53.7 ps (min subchannel), worst hold slack at BC +23.8 ps; the port, the subchannel and the CSR of both builds were laid out again after the changes since release 1.0 | `make pnr`, `make pnr BUILD=min` |
+| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -32.1 ps (min subchannel, a miss, see Known issues) and +29.8 ps (subchannel), worst hold slack at BC +21.8 ps; the port, subchannel and ROB of both builds and the coherent port were laid out again on the design as it stands | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port of both builds again after the write admission rework and the subchannel and the CSR of both builds again with same-bank refresh awareness and its hold limit | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed, on the design as it stands | `make gate` |
 
@@ -216,6 +216,14 @@ completes.
   every unit meets the clock at both corners, so the miss is listed for the
   record. Registering the bank flags a cycle ahead, as the ROB line rule now
   is, would take the turn off the path.
+- The layout of the min build's subchannel misses setup at WC by 32.1 ps
+  (total -319.4 ps on 14 endpoints), on the path from the scheduler field
+  input through the mode unit's watermark compare into its batch and wait
+  counters (`syn/README.rst`, Layout). It met the clock by +53.7 ps before
+  this change, which does not touch the mode unit. This is the first attempt
+  on the design as it stands. Copying the scheduler fields through a
+  register, as admission does with the class fields, is the next one. The
+  default build's subchannel meets the clock by +29.8 ps.
 - The layout is unit by unit. The paths between units are timed at each
   unit's ports with 70% of the period on each side, and the top-level route,
   the reset synchronizer and the few gates of `lmf_top` are not laid out.
