@@ -69,11 +69,14 @@ module lmf_subch
     output logic       [NumClasses-1:0][6:0] class_occupancy
 );
 
+  localparam sched_regs_t SchedReset = sched_regs_default();
+
   lookup_t                          lookup;
   lookup_result_t                   lookup_result;
   logic           [   NumBanks-1:0] bank_full;
   logic           [   NumBanks-1:0] bank_one_left;
   logic                             pool_empty;
+  sched_regs_t                      sched_regs_q;
   logic                             sched_empty;
   logic           [PoolEntries-1:0] select_candidate;
   logic           [PoolEntries-1:0] entry_last;
@@ -184,6 +187,18 @@ module lmf_subch
       .all_bytes(all_bytes)
   );
 
+  // Copy the scheduling fields
+  // They change only while the block is quiesced and idle, so the copy is exact
+  // whenever the pool holds or takes an entry. The copy keeps the input ports off
+  // the qualify, urgency and mode paths.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_regs_q <= SchedReset;
+    end else begin
+      sched_regs_q <= sched_regs;
+    end
+  end
+
   // Bank state
   lmf_bank_track #(
       .alloc_t (alloc_t),
@@ -193,8 +208,8 @@ module lmf_subch
       .clk(clk),
       .rst_n(rst_n),
       .bank_queue_max(admit_regs.bank_queue_max),
-      .bank_gap(sched_regs.bank_gap),
-      .hold_limit(sched_regs.hold_limit),
+      .bank_gap(sched_regs_q.bank_gap),
+      .hold_limit(sched_regs_q.hold_limit),
       .be_evt_valid(be_evt_valid),
       .be_evt(be_evt),
       .be_refresh_busy(be_refresh_busy),
@@ -221,7 +236,7 @@ module lmf_subch
   ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .sched_regs(sched_regs),
+      .sched_regs(sched_regs_q),
       .alloc(alloc),
       .blocked(blocked),
       .pinned(pinned),
@@ -282,6 +297,11 @@ module lmf_subch
   set_busy_at_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) (be_set_idle & lookup_set) == '0)
   else $error("subchannel %0d set idle %b in the cycle of a lookup", Subch, be_set_idle);
+
+  sched_fields_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (alloc.valid || !empty) |-> sched_regs_q == sched_regs)
+  else $error("subchannel %0d took a request while the scheduling fields changed", Subch);
 
   logic command_set_idle;
   assign command_set_idle = be_set_idle[bank_set_of(bank_of(be_cmd.dram))];
