@@ -50,6 +50,9 @@ package lmf_pkg;
   localparam int unsigned NumClasses = 4;
   // Last places of a full bank that one port may take in a row, per unit of weight
   localparam int unsigned BankTurnRun = 16;
+  // Rolling activation count of a bank, and an aggressor tracker count
+  localparam int unsigned RaaWidth = 10;
+  localparam int unsigned TrackCountWidth = 10;
 
   // Build configuration
   typedef struct packed {
@@ -65,6 +68,7 @@ package lmf_pkg;
     logic [7:0] fwd_buffer_lines;
     logic [7:0] r_buffer_lines;
     logic [7:0] w_buffer_beats;
+    logic [7:0] tracker_entries;
   } lmf_cfg_t;
 
   localparam lmf_cfg_t LmfCfgDefault = '{
@@ -79,7 +83,8 @@ package lmf_pkg;
       coh_queue_depth: 8'd2,
       fwd_buffer_lines: 8'd4,
       r_buffer_lines: 8'd4,
-      w_buffer_beats: 8'd4
+      w_buffer_beats: 8'd4,
+      tracker_entries: 8'd8
   };
 
   // Used by the min build's top only
@@ -96,7 +101,8 @@ package lmf_pkg;
       coh_queue_depth: 8'd2,
       fwd_buffer_lines: 8'd4,
       r_buffer_lines: 8'd4,
-      w_buffer_beats: 8'd4
+      w_buffer_beats: 8'd4,
+      tracker_entries: 8'd8
   };
   /* verilator lint_on UNUSEDPARAM */
 
@@ -236,6 +242,35 @@ package lmf_pkg;
     logic [BusyWidth-1:0]      busy;
   } be_evt_t;
 
+  // Activation report: one per ACT that the back end issues
+  typedef struct packed {
+    logic [RankWidth-1:0]      rank;
+    logic [BankGroupWidth-1:0] bank_group;
+    logic [BankWidth-1:0]      bank;
+    row_t                      row;
+  } be_act_t;
+
+  typedef enum logic [1:0] {
+    RefAllBank  = 2'd0,
+    RefSameBank = 2'd1,
+    RefManage   = 2'd2
+  } ref_kind_e;
+
+  // Refresh report: one per refresh or management command performed
+  typedef struct packed {
+    ref_kind_e            kind;
+    logic [RankWidth-1:0] rank;
+    logic [BankWidth-1:0] bank;
+  } be_ref_t;
+
+  // Management request for one bank set, with an aggressor row per bank group
+  typedef struct packed {
+    logic [RankWidth-1:0]                   rank;
+    logic [BankWidth-1:0]                   bank;
+    logic [NumBankGroups-1:0]               row_valid;
+    logic [NumBankGroups-1:0][RowWidth-1:0] row;
+  } manage_req_t;
+
   // Line request from a source to a subchannel
   typedef struct packed {
     line_addr_t            line;
@@ -324,7 +359,8 @@ package lmf_pkg;
     ErrWlast     = 4'd3,
     ErrReturn    = 4'd4,
     ErrCohCredit = 4'd5,
-    ErrCohDecode = 4'd6
+    ErrCohDecode = 4'd6,
+    ErrManage    = 4'd7
   } error_e;
 
   // Event ports
@@ -385,6 +421,15 @@ package lmf_pkg;
 
   typedef struct packed {logic [NumAxiPorts-1:0][3:0] rt_qos_level;} port_regs_t;
 
+  typedef struct packed {
+    logic                       enable;
+    logic                       name_enable;
+    logic [RaaWidth-1:0]        raaimt;
+    logic [RaaWidth-1:0]        raammt;
+    logic [RaaWidth-1:0]        ref_dec;
+    logic [TrackCountWidth-1:0] row_min;
+  } rh_regs_t;
+
   // Reset values of the programmable fields
   function automatic map_regs_t map_regs_default();
     map_regs_t regs;
@@ -436,6 +481,17 @@ package lmf_pkg;
     regs.wait_limit = 12'd512;
     regs.refresh_aware = 1'b0;
     regs.hold_limit = 8'd128;
+    return regs;
+  endfunction
+
+  function automatic rh_regs_t rh_regs_default();
+    rh_regs_t regs;
+    regs.enable = 1'b0;
+    regs.name_enable = 1'b0;
+    regs.raaimt = RaaWidth'(64);
+    regs.raammt = RaaWidth'(192);
+    regs.ref_dec = RaaWidth'(32);
+    regs.row_min = TrackCountWidth'(4);
     return regs;
   endfunction
 
