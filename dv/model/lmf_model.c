@@ -283,6 +283,7 @@ int lmf_advance(int64_t cycle) {
   int errors = 0;
   if ((uint64_t)cycle > lmf_state.now) {
     errors = end_cycle(lmf_state.now);
+    errors += lmf_rh_advance(lmf_state.now, (uint64_t)cycle);
     lmf_count_waits(lmf_state.now, (uint64_t)cycle);
     lmf_count_ack_timer(lmf_state.now, (uint64_t)cycle);
     lmf_state.now = (uint64_t)cycle;
@@ -330,6 +331,7 @@ static void free_all_requests(void) {
 void lmf_model_init(int build_min, int seed) {
   int quiet = lmf_state.quiet;
   free_all_requests();
+  lmf_rh_init();
   if (lmf_state.lines) {
     for (uint64_t i = 0; i < lmf_state.line_buckets; i++) {
       while (lmf_state.lines[i]) {
@@ -349,6 +351,7 @@ void lmf_model_init(int build_min, int seed) {
   }
   lmf_state.seed = seed;
   lmf_map_default(&lmf_state.map);
+  lmf_rh_init();
 
   // Load the reset values of the admission and scheduler fields
   lmf_state.reserve[LMF_CLASS_COH] = build_min ? 0 : 16;
@@ -392,6 +395,7 @@ void lmf_model_reset(int64_t cycle) {
   lmf_state.ctrl_quiesce = 0;
   lmf_state.ctrl_quiesce_before = 0;
   lmf_state.ctrl_quiesce_cycle = (uint64_t)cycle;
+  lmf_rh_reset((uint64_t)cycle);
 
   // Keep what reached the back end and drop the rest
   for (uint64_t i = 0; lmf_state.lines && i < lmf_state.line_buckets; i++) {
@@ -1563,6 +1567,7 @@ int lmf_model_final(int64_t cycle) {
   lmf_advance(cycle);
   end_cycle(lmf_state.now);
   report_outstanding((uint64_t)cycle);
+  lmf_rh_final((uint64_t)cycle);
 
   if (!lmf_state.quiet)
     printf(
@@ -1599,5 +1604,6 @@ int lmf_model_final(int64_t cycle) {
            "of %d cycles, longest %llu\n",
            (unsigned long long)count->releases_timed, LMF_COH_RELEASE_BOUND,
            (unsigned long long)count->release_worst);
+  if (!lmf_state.quiet) lmf_rh_summary();
   return lmf_state.errors;
 }

@@ -123,6 +123,21 @@ void lmf_model_set_refresh(int subch, int set, int due, int busy, int64_t cycle)
 void lmf_model_be_idle(int subch, int idle, int64_t cycle);
 int lmf_model_be_credit(int subch, int64_t cycle);
 
+// Row-hammer tracking
+void lmf_model_set_rh(int enable, int name_enable, int raaimt, int raammt, int ref_dec,
+                      int row_min, int64_t cycle);
+int lmf_model_be_act(int subch, int rank, int bank_group, int bank, int row, int64_t cycle);
+int lmf_model_be_ref(int subch, int kind, int rank, int bank, int64_t cycle);
+int lmf_model_manage(int subch, int valid, int ready, int rank, int bank, int row_valid,
+                     const uint32_t *rows, int64_t cycle);
+int lmf_model_rh_expect(int offset, int64_t cycle);
+int lmf_model_rh_read(int offset, int value, int64_t cycle);
+void lmf_model_rh_err_clear(int64_t cycle);
+int lmf_model_rh_raa(int subch, int bank);
+int lmf_model_rh_pending(int subch, int set);
+int lmf_model_rh_offer(int subch, int64_t cycle, int *set, int *row_valid, uint32_t rows[8]);
+int lmf_model_rh_entry(int subch, int bank, int index, uint32_t *row, int *count);
+
 // Coherent port
 int lmf_model_coh_req(int op, int tag, int64_t line, const uint32_t *data, const uint32_t *mask,
                       int64_t cycle);

@@ -871,6 +871,33 @@ int lmf_pick_vs_cmd(int subch_index, struct pick_record *pick, struct cmd_record
   return errors;
 }
 
+// A bank whose count was at RAAMMT in the cycle before qualify is held, so the command of a
+// pick from that cycle must not need an activation. Only a row that no event left open in the
+// window up to qualify is surely a row miss.
+static int check_activation_hold(int subch_index, const struct cmd_record *cmd) {
+  struct subch_state *subch = &lmf_state.subch[subch_index];
+  int bank = ((cmd->rank & 1) << 5) | ((cmd->bank_group & 7) << 2) | (cmd->bank & 3);
+  uint64_t qualify;
+  int open;
+
+  if (cmd->cycle <= LMF_QUALIFY_LAG + LMF_PIPE_WINDOW) return 0;
+  qualify = cmd->cycle - LMF_QUALIFY_LAG;
+  if (!lmf_rh_held(subch_index, bank, qualify)) return 0;
+  lmf_state.count.rh_held_cmds++;
+  open = row_open_sometime(&subch->bank[bank], (uint32_t)cmd->row, qualify - LMF_PIPE_WINDOW,
+                           qualify);
+  if (open != 0) {
+    lmf_state.count.rh_hold_unjudged++;
+    return 0;
+  }
+  return lmf_fail(cmd->cycle, lmf_where_subch(subch_index),
+                  "%s command to bank %d row 0x%x needs an activation, but the bank's count "
+                  "was at RAAMMT %d in cycle %llu, so the activation hold held it in qualify "
+                  "cycle %llu (Interface specification, Row-hammer tracking)",
+                  cmd->write ? "write" : "read", bank, cmd->row, lmf_state.rh_regs.raammt,
+                  (unsigned long long)(qualify - 1), (unsigned long long)qualify);
+}
+
 int lmf_model_be_cmd(int subch_index, int write, int rank, int bank_group, int bank, int row,
                      int column, int tag, int last_to_bank, int urgent, const uint32_t *data,
                      const uint32_t *mask, int64_t cycle) {
@@ -900,6 +927,7 @@ int lmf_model_be_cmd(int subch_index, int write, int rank, int bank_group, int b
   cmd->urgent = !!urgent;
   lmf_unpack_bytes(data, cmd->data);
   cmd->mask = lmf_unpack_mask(mask);
+  errors += check_activation_hold(subch_index, cmd);
   if (subch->pick.valid) errors += lmf_pick_vs_cmd(subch_index, &subch->pick, cmd);
   return errors;
 }

@@ -26,6 +26,12 @@
 #define LMF_LEVEL_HISTORY 16
 #define LMF_QUALIFY_LAG 3
 #define LMF_COH_CREDITS 16
+#define LMF_TRACK_ENTRIES 8
+#define LMF_RAA_MAX 1023
+#define LMF_TRACK_MAX 1023
+#define LMF_RAA_HISTORY 8
+#define LMF_RH_QUEUE 64
+#define LMF_RH_PENDING_SPANS 4
 
 struct line;
 struct burst;
@@ -209,6 +215,129 @@ struct grant_check {
   uint64_t returned;
 };
 
+// Row-hammer tracking of one subchannel
+enum { LMF_SET_NONE, LMF_SET_PENDING, LMF_SET_TAKEN };
+
+struct rh_row {
+  uint32_t row;
+  int bank;
+  uint64_t count;
+  uint64_t base;
+  int in_word;
+  int left;
+  struct rh_row *hash_next;
+  struct rh_row *bank_next;
+};
+
+struct rh_entry {
+  int valid;
+  uint32_t row;
+  int count;
+};
+
+// Per bank: the count, a short history of it for the hold, the tracker word and the exact
+// per-row counts behind the guarantee
+struct rh_bank {
+  int raa;
+  int raa_changes;
+  uint64_t raa_from[LMF_RAA_HISTORY];
+  int raa_value[LMF_RAA_HISTORY];
+
+  int written;
+  struct rh_entry entry[LMF_TRACK_ENTRIES];
+  int adjust;
+  int adjust_named;
+  uint32_t adjust_row;
+  int named;
+  uint32_t named_row;
+  int pending_spans;
+  uint64_t pending_from[LMF_RH_PENDING_SPANS];
+  uint64_t pending_until[LMF_RH_PENDING_SPANS];
+
+  uint64_t subtracted;
+  struct rh_row *rows;
+  uint64_t outside_max;
+  int outside_stale;
+  int saturated;
+  int dirty;
+};
+
+// Tracker updates in report order, each applied once the tracker shows it
+struct rh_update {
+  uint64_t cycle;
+  int adjust;
+  int bank;
+  uint32_t row;
+  int named;
+  uint32_t named_row;
+};
+
+struct rh_offer {
+  int valid;
+  int set;
+  int row_valid;
+  uint32_t row[8];
+};
+
+// Cumulative counters by cycle, kept for the last cycles so that a read can be timed
+#define LMF_RH_COUNT_RING 16
+
+struct rh_regs {
+  int enable;
+  int name_enable;
+  int raaimt;
+  int raammt;
+  int ref_dec;
+  int row_min;
+};
+
+struct rh_subch {
+  struct rh_bank bank[LMF_BANKS];
+  int state[LMF_SETS];
+  int last_taken;
+  struct rh_offer offer;
+
+  // Reports of the current cycle, and those of the cycle before in the count pipeline
+  int act_valid;
+  int act_bank;
+  uint32_t act_row;
+  int ref_valid;
+  int ref_kind;
+  int ref_set;
+  int ref_rank;
+  int ref_open;
+  int staged_act_valid;
+  int staged_act_counted;
+  int staged_ref_counted;
+  int staged_ref_open;
+  int staged_act_bank;
+  uint32_t staged_act_row;
+  int staged_ref_valid;
+  int staged_ref_kind;
+  int staged_ref_set;
+  int staged_ref_rank;
+
+  // Offer seen on the port in the current cycle
+  int seen_valid;
+  int seen_ready;
+  struct rh_offer seen;
+  int offer_flagged;
+
+  struct rh_update queue[LMF_RH_QUEUE];
+  int queue_head;
+  int queue_count;
+  struct rh_row **rows;
+  uint64_t row_buckets;
+  uint64_t row_count;
+
+  uint64_t taken;
+  uint64_t held;
+  uint64_t taken_by[LMF_RH_COUNT_RING];
+  uint64_t held_by[LMF_RH_COUNT_RING];
+  uint64_t quiet_from;
+  int held_any;
+};
+
 struct subch_state {
   struct req *entry[LMF_ENTRIES];
   int occupancy[LMF_CLASSES];
@@ -274,6 +403,8 @@ struct counts {
   uint64_t acks_judged, urgent_judged, marks, marked_picks, ar_quiesce;
   uint64_t due_picks, due_unjudged, due_held, due_would_hold;
   uint64_t releases_timed, release_worst;
+  uint64_t rh_offers, rh_takes, rh_named, rh_reports, rh_stray, rh_held_cmds, rh_hold_unjudged;
+  uint64_t rh_rows_checked, rh_guarantee_checks, rh_acts, rh_adjusts;
 };
 
 struct lmf_model_state {
@@ -310,6 +441,13 @@ struct lmf_model_state {
   int tracing;
   uint64_t trace_line;
   struct subch_state subch[LMF_SUBCH];
+  struct rh_subch rh[LMF_SUBCH];
+  struct rh_regs rh_regs;
+  struct rh_regs rh_regs_before;
+  uint64_t rh_write_cycle;
+  uint64_t rh_err_pulse[4];
+  int rh_err_pulses;
+  uint64_t rh_err_clear;
   struct port_state port[LMF_PORTS];
   struct burst *bursts;
   struct coh *cohs;
@@ -368,5 +506,13 @@ void lmf_count_ack_timer(uint64_t from, uint64_t to);
 void lmf_note_ack_sent(uint64_t cycle);
 int lmf_rob_held_lower(const struct subch_state *subch, int source, const struct req *skip,
                        uint64_t cycle);
+
+// Row-hammer tracking
+void lmf_rh_init(void);
+void lmf_rh_reset(uint64_t cycle);
+int lmf_rh_advance(uint64_t from, uint64_t to);
+int lmf_rh_held(int subch_index, int bank, uint64_t cycle);
+int lmf_rh_final(uint64_t cycle);
+void lmf_rh_summary(void);
 
 #endif

@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "lmf_model.h"
+#include "lmf_model_state.h"
 
 static int failures;
 static int checks;
@@ -1060,6 +1061,262 @@ static void test_release(void) {
   lmf_model_quiet(0);
 }
 
+
+// Back end of one subchannel that takes every offer as the model expects it and reports each
+// management three cycles later, counting the rows named in the offers it took
+struct rh_bench {
+  int64_t report_at[LMF_SETS];
+  int takes;
+  int named;
+};
+
+static struct rh_bench rh_other;
+
+static int manage_port(int subch, int valid, int ready, int set, int row_valid,
+                       const uint32_t rows[8], int64_t cycle) {
+  uint32_t packed[5] = {0};
+  for (int g = 0; g < 8 && rows; g++) {
+    int bit = 18 * g;
+    uint64_t value = (uint64_t)(rows[g] & 0x3ffff) << (bit % 32);
+    packed[bit / 32] |= (uint32_t)value;
+    if (bit / 32 + 1 < 5) packed[bit / 32 + 1] |= (uint32_t)(value >> 32);
+  }
+  return lmf_model_manage(subch, valid, ready, set >> 2, set & 3, row_valid, packed, cycle);
+}
+
+static int rh_bench_cycle(int subch, struct rh_bench *bench, int64_t cycle) {
+  int set, row_valid;
+  uint32_t rows[8];
+  int errors = 0;
+  for (int s = 0; s < LMF_SETS; s++) {
+    if (bench->report_at[s] == cycle) {
+      errors += lmf_model_be_ref(subch, 2, s >> 2, s & 3, cycle);
+      bench->report_at[s] = 0;
+    }
+  }
+  if (!lmf_model_rh_offer(subch, cycle, &set, &row_valid, rows))
+    return errors + manage_port(subch, 0, 0, 0, 0, NULL, cycle);
+  bench->takes++;
+  bench->report_at[set] = cycle + 3;
+  for (int g = 0; g < 8; g++) bench->named += (row_valid >> g) & 1;
+  return errors + manage_port(subch, 1, 1, set, row_valid, rows, cycle);
+}
+
+// Offer on subchannel 0 by hand while subchannel 1 runs its own back end
+static int offer(int valid, int ready, int set, int row_valid, const uint32_t rows[8],
+                 int64_t cycle) {
+  int errors = rh_bench_cycle(1, &rh_other, cycle);
+  return errors + manage_port(0, valid, ready, set, row_valid, rows, cycle);
+}
+
+// Bank index of bank group g in set s
+static int set_bank(int set, int group) { return ((set >> 2) << 5) | (group << 2) | (set & 3); }
+
+static int act(int bank, uint32_t row, int64_t cycle) {
+  return lmf_model_be_act(0, bank >> 5, (bank >> 2) & 7, bank & 3, (int)row, cycle);
+}
+
+static int manage_report(int set, int64_t cycle) {
+  return lmf_model_be_ref(0, 2, set >> 2, set & 3, cycle);
+}
+
+// Request states, round robin, takes, reports, the counters and the error bit, timed by hand
+static void test_rh_requests(void) {
+  int errors;
+
+  printf("test_model: row-hammer requests and counters\n");
+  lmf_model_quiet(1);
+  lmf_model_init(0, 70);
+  memset(&rh_other, 0, sizeof(rh_other));
+
+  // ENABLE written in cycle 100 loads RAAMMT, so every set is pending from 102 and offered
+  // from 103, set 0 first
+  lmf_model_set_rh(0, 1, 8, 8, 4, 2, 90);
+  lmf_model_set_rh(1, 1, 8, 8, 4, 2, 100);
+  EXPECT(offer(0, 0, 0, 0, NULL, 101) == 0);
+  EXPECT(offer(0, 0, 0, 0, NULL, 102) == 0);
+  EXPECT(offer(1, 0, 0, 0, NULL, 103) == 0);
+  EXPECT(offer(1, 1, 0, 0, NULL, 104) == 0);
+  EXPECT(lmf_model_error_count() == 0);
+
+  // Set 2 out of turn is caught once, and the model follows the port from there
+  offer(1, 1, 2, 0, NULL, 105);
+  for (int k = 0; k < 5; k++) offer(1, 1, 3 + k, 0, NULL, 106 + k);
+  offer(1, 1, 1, 0, NULL, 111);
+  EXPECT(offer(0, 0, 0, 0, NULL, 112) == 0);
+  EXPECT(lmf_model_error_count() == 1);
+
+  // A second take of a taken set, offered when nothing is pending
+  offer(1, 1, 0, 0, NULL, 113);
+  offer(0, 0, 0, 0, NULL, 114);
+  EXPECT(lmf_model_error_count() == 3);
+
+  // request_taken pulses the cycle after the take, held_any counts from cycle 102. Subchannel
+  // 1 takes one request per cycle from 103.
+  EXPECT(lmf_model_rh_expect(0x1CC, 112) == (7 | 8 << 16));
+  EXPECT(lmf_model_rh_expect(0x1CC, 113) == (8 | 8 << 16));
+  EXPECT(lmf_model_rh_expect(0x1CC, 116) == (9 | 8 << 16));
+  EXPECT(lmf_model_rh_expect(0x1D0, 112) == (10 | 10 << 16));
+  EXPECT(lmf_model_rh_read(0x1D0, 10 | 10 << 16, 112) == 0);
+  EXPECT(lmf_model_rh_read(0x1D0, 11 | 10 << 16, 112) == 1);
+  EXPECT(lmf_model_rh_read(0x1CC, 9 << 16, 116) == 1);
+
+  // A same-bank refresh of set 0 in 119 and its management in 120 bring it to 0 in 122
+  errors = lmf_model_error_count();
+  lmf_model_be_ref(0, 1, 0, 0, 119);
+  EXPECT(lmf_model_rh_raa(0, set_bank(0, 3)) == 8);
+  manage_report(0, 120);
+  offer(0, 0, 0, 0, NULL, 121);
+  EXPECT(lmf_model_rh_raa(0, set_bank(0, 3)) == 4);
+  EXPECT(lmf_model_rh_pending(0, 0) == LMF_SET_TAKEN);
+  offer(0, 0, 0, 0, NULL, 122);
+  EXPECT(lmf_model_rh_raa(0, set_bank(0, 3)) == 0);
+  EXPECT(lmf_model_rh_pending(0, 0) == LMF_SET_NONE);
+  EXPECT(lmf_model_rh_raa(0, set_bank(1, 3)) == 8);
+
+  // A report of a set without a request raises MANAGE two cycles later, and a clear drops it
+  manage_report(0, 125);
+  EXPECT(lmf_model_rh_expect(0x020, 127) == 0);
+  EXPECT(lmf_model_rh_expect(0x020, 128) == 1);
+  EXPECT(lmf_model_rh_read(0x020, 0x100, 130) == 0);
+  lmf_model_rh_err_clear(130);
+  EXPECT(lmf_model_rh_read(0x020, 0x100, 131) == 1);
+  EXPECT(lmf_model_rh_read(0x020, 0, 132) == 0);
+  EXPECT(lmf_model_error_count() == errors + 1);
+
+  // A row miss of held set 1 is an error, the same bank with its row open is not judged, and
+  // a bank of set 0 is free
+  errors = lmf_model_error_count();
+  bank_read(8, 134);
+  bank_read(9, 135);
+  bank_read(1, 136);
+  open_row(9, 138);
+  EXPECT(bank_pick(8, 0, LMF_TIER_REST, 0, 140) >= 1);
+  EXPECT(bank_pick(1, 0, LMF_TIER_REST, 0, 141) == 0);
+  EXPECT(bank_pick(9, 0, LMF_TIER_HIT, 0, 142) == 0);
+  EXPECT(lmf_model_error_count() == errors + 1);
+
+  // Set 1 is freed by its report in 150: held through 152, free from 153
+  manage_report(1, 150);
+  bank_read(10, 150);
+  bank_read(11, 151);
+  EXPECT(bank_pick(10, 0, LMF_TIER_REST, 0, 155) >= 1);
+  EXPECT(bank_pick(11, 0, LMF_TIER_REST, 0, 156) == 0);
+
+  // Counts floor at 0 and saturate at 1023
+  lmf_model_be_ref(0, 0, 0, 0, 160);
+  lmf_model_be_ref(0, 0, 0, 0, 161);
+  lmf_model_be_ref(0, 0, 0, 0, 162);
+  offer(0, 0, 0, 0, NULL, 165);
+  EXPECT(lmf_model_rh_raa(0, set_bank(2, 0)) == 0);
+  lmf_model_init(0, 71);
+  lmf_model_set_rh(0, 0, 1000, 1023, 4, 2, 90);
+  lmf_model_set_rh(1, 0, 1000, 1023, 4, 2, 100);
+  act(5, 1, 105);
+  offer(0, 0, 0, 0, NULL, 108);
+  EXPECT(lmf_model_rh_raa(0, 5) == 1023);
+  lmf_model_final(110);
+  lmf_model_quiet(0);
+}
+
+static void rh_step(struct rh_bench *bench, int64_t cycle) {
+  rh_bench_cycle(0, bench, cycle);
+  rh_bench_cycle(1, &rh_other, cycle);
+}
+
+// Run the first requests after ENABLE to the end
+static int64_t rh_bench_start(struct rh_bench *bench, int raaimt, int raammt, int ref_dec,
+                              int row_min) {
+  memset(bench, 0, sizeof(*bench));
+  memset(&rh_other, 0, sizeof(rh_other));
+  lmf_model_set_rh(0, 1, raaimt, raammt, ref_dec, row_min, 90);
+  lmf_model_set_rh(1, 1, raaimt, raammt, ref_dec, row_min, 100);
+  for (int64_t c = 101; c < 130; c++) rh_step(bench, c);
+  return 130;
+}
+
+static void test_rh_tracker(void) {
+  struct rh_bench bench;
+  uint32_t row;
+  int count, set, row_valid;
+  uint32_t rows[8];
+  int64_t c;
+  const int bank = set_bank(0, 0);
+
+  printf("test_model: row-hammer tracker, naming and guarantee\n");
+  lmf_model_quiet(1);
+  lmf_model_init(0, 72);
+  c = rh_bench_start(&bench, 16, 16, 4, 2);
+  EXPECT(bench.takes == 8 && bench.named == 0);
+  EXPECT(lmf_model_rh_raa(0, bank) == 0);
+
+  // Row 0x100 once, rows 1 to 7 once, then 0x100 eight times in cycles 130 to 145. The count
+  // reaches RAAIMT in 147, the set is pending in 148 and offered from 149, with the row's count
+  // of 8 over the lowest of 1 as the tracker shows it in 148.
+  act(bank, 0x100, c++);
+  for (uint32_t r = 1; r <= 7; r++) act(bank, r, c++);
+  for (int k = 0; k < 8; k++) act(bank, 0x100, c++);
+  for (; c < 149; c++) {
+    manage_port(0, 0, 0, 0, 0, NULL, c);
+    rh_bench_cycle(1, &rh_other, c);
+  }
+  EXPECT(manage_port(0, 0, 0, 0, 0, NULL, 148) == 0);
+  EXPECT(lmf_model_rh_offer(0, 149, &set, &row_valid, rows) == 1);
+  EXPECT(set == 0 && row_valid == 1 && rows[0] == 0x100);
+  manage_port(0, 1, 1, set, row_valid, rows, 149);
+  rh_bench_cycle(1, &rh_other, 149);
+  EXPECT(lmf_model_rh_entry(0, bank, 0, &row, &count) && row == 0x100 && count == 9);
+  EXPECT(lmf_model_rh_entry(0, bank, 1, &row, &count) && row == 1 && count == 1);
+
+  // The report and a miss of the bank in cycle 152: the adjustment goes first, so the named
+  // row's entry (index 0) reads 0 and is the lowest that the new row replaces
+  manage_report(0, 152);
+  act(bank, 0x200, 152);
+  for (c = 150; c < 160; c++) rh_step(&bench, c);
+  EXPECT(lmf_model_rh_entry(0, bank, 0, &row, &count) && row == 0x200 && count == 1);
+  EXPECT(lmf_model_rh_entry(0, bank, 1, &row, &count) && row == 1 && count == 0);
+  EXPECT(lmf_model_rh_entry(0, bank, 7, &row, &count) && row == 7 && count == 0);
+  EXPECT(lmf_state.rh[0].bank[bank].subtracted == 1);
+  EXPECT(lmf_model_error_count() == 0);
+
+  // A count lowered behind the model's back breaks the guarantee at the end of the test
+  for (int k = 0; k < 16; k++) act(bank, 0x200, c + k);
+  for (int k = 0; k < 30; k++) rh_step(&bench, c++);
+  EXPECT(lmf_model_error_count() == 0);
+  EXPECT(lmf_model_rh_entry(0, bank, 0, &row, &count) && row == 0x200 && count == 17);
+  lmf_state.rh[0].bank[bank].entry[0].count -= 5;
+  EXPECT(lmf_model_final(c) == 1);
+
+  // Design review case: 16 rows in a fixed cycle with 8 entries, RAAIMT 32 and REF_DEC 16.
+  // Every activation misses, no row leads the lowest by ROW_MIN, so every request is a plain
+  // RFM and every row stays within the guarantee.
+  lmf_model_init(0, 73);
+  c = rh_bench_start(&bench, 32, 64, 16, 4);
+  bench.named = 0;
+  for (int k = 0; k < 40000; k++, c++) {
+    act(bank, (uint32_t)(0x1000 + k % 16), c);
+    if (k % 400 == 399) lmf_model_be_ref(0, 1, 0, 0, c);
+    rh_step(&bench, c);
+  }
+  for (int k = 0; k < 50; k++) rh_step(&bench, c++);
+  EXPECT(bench.takes > 1000 && bench.named == 0);
+  EXPECT(lmf_state.count.rh_guarantee_checks > 1000);
+  EXPECT(lmf_model_final(c) == 0);
+
+  // The same cycle with one row in every other activation: that row is named
+  lmf_model_init(0, 74);
+  c = rh_bench_start(&bench, 32, 64, 16, 4);
+  bench.named = 0;
+  for (int k = 0; k < 4000; k++, c++) {
+    act(bank, k % 2 ? 0x2000u : (uint32_t)(0x1000 + (k / 2) % 16), c);
+    rh_step(&bench, c);
+  }
+  for (int k = 0; k < 50; k++) rh_step(&bench, c++);
+  EXPECT(bench.named > 100);
+  EXPECT(lmf_model_final(c) == 0);
+  lmf_model_quiet(0);
+}
+
 int main(void) {
   test_map();
   test_pattern();
@@ -1075,6 +1332,8 @@ int main(void) {
   test_admission_rules();
   test_marks();
   test_due_refresh();
+  test_rh_requests();
+  test_rh_tracker();
   printf("test_model: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }
