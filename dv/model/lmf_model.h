@@ -126,10 +126,10 @@ int lmf_model_be_credit(int subch, int64_t cycle);
 // Row-hammer tracking
 void lmf_model_set_rh(int enable, int name_enable, int raaimt, int raammt, int ref_dec,
                       int row_min, int64_t cycle);
-int lmf_model_be_act(int subch, int rank, int bank_group, int bank, int row, int64_t cycle);
-int lmf_model_be_ref(int subch, int kind, int rank, int bank, int64_t cycle);
-int lmf_model_manage(int subch, int valid, int ready, int rank, int bank, int row_valid,
-                     const uint32_t *rows, int64_t cycle);
+int lmf_model_rh_act(int subch, int rank, int bank_group, int bank, int row, int64_t cycle);
+int lmf_model_rh_ref(int subch, int kind, int rank, int bank, int64_t cycle);
+int lmf_model_rh_manage(int subch, int rank, int bank, int row_valid, const uint32_t *rows,
+                        int ready, int64_t cycle);
 int lmf_model_rh_expect(int offset, int64_t cycle);
 int lmf_model_rh_read(int offset, int value, int64_t cycle);
 void lmf_model_rh_err_clear(int64_t cycle);

@@ -659,7 +659,7 @@ void lmf_model_set_rh(int enable, int name_enable, int raaimt, int raammt, int r
 // ---------------------------------------------------------------------------
 // Ports
 
-int lmf_model_be_act(int subch_index, int rank, int bank_group, int bank, int row,
+int lmf_model_rh_act(int subch_index, int rank, int bank_group, int bank, int row,
                      int64_t cycle) {
   int errors = lmf_advance(cycle);
   struct rh_subch *rh = &lmf_state.rh[subch_index & 1];
@@ -673,7 +673,7 @@ int lmf_model_be_act(int subch_index, int rank, int bank_group, int bank, int ro
   return errors;
 }
 
-int lmf_model_be_ref(int subch_index, int kind, int rank, int bank, int64_t cycle) {
+int lmf_model_rh_ref(int subch_index, int kind, int rank, int bank, int64_t cycle) {
   int errors = lmf_advance(cycle);
   struct rh_subch *rh = &lmf_state.rh[subch_index & 1];
   subch_index &= 1;
@@ -687,12 +687,12 @@ int lmf_model_be_ref(int subch_index, int kind, int rank, int bank, int64_t cycl
   return errors;
 }
 
-int lmf_model_manage(int subch_index, int valid, int ready, int rank, int bank, int row_valid,
-                     const uint32_t *rows, int64_t cycle) {
+// Called in the cycles manage_valid is high only, so a cycle without a call had no offer
+int lmf_model_rh_manage(int subch_index, int rank, int bank, int row_valid, const uint32_t *rows,
+                        int ready, int64_t cycle) {
   int errors = lmf_advance(cycle);
   struct rh_subch *rh = &lmf_state.rh[subch_index & 1];
   subch_index &= 1;
-  if (!valid) return errors;
 
   // Check that an offer not taken stays as it was
   if (rh->seen_valid)

@@ -1081,7 +1081,8 @@ static int manage_port(int subch, int valid, int ready, int set, int row_valid,
     packed[bit / 32] |= (uint32_t)value;
     if (bit / 32 + 1 < 5) packed[bit / 32 + 1] |= (uint32_t)(value >> 32);
   }
-  return lmf_model_manage(subch, valid, ready, set >> 2, set & 3, row_valid, packed, cycle);
+  if (!valid) return lmf_model_coh_credit(0, 0, 0, cycle);
+  return lmf_model_rh_manage(subch, set >> 2, set & 3, row_valid, packed, ready, cycle);
 }
 
 static int rh_bench_cycle(int subch, struct rh_bench *bench, int64_t cycle) {
@@ -1090,7 +1091,7 @@ static int rh_bench_cycle(int subch, struct rh_bench *bench, int64_t cycle) {
   int errors = 0;
   for (int s = 0; s < LMF_SETS; s++) {
     if (bench->report_at[s] == cycle) {
-      errors += lmf_model_be_ref(subch, 2, s >> 2, s & 3, cycle);
+      errors += lmf_model_rh_ref(subch, 2, s >> 2, s & 3, cycle);
       bench->report_at[s] = 0;
     }
   }
@@ -1113,11 +1114,11 @@ static int offer(int valid, int ready, int set, int row_valid, const uint32_t ro
 static int set_bank(int set, int group) { return ((set >> 2) << 5) | (group << 2) | (set & 3); }
 
 static int act(int bank, uint32_t row, int64_t cycle) {
-  return lmf_model_be_act(0, bank >> 5, (bank >> 2) & 7, bank & 3, (int)row, cycle);
+  return lmf_model_rh_act(0, bank >> 5, (bank >> 2) & 7, bank & 3, (int)row, cycle);
 }
 
 static int manage_report(int set, int64_t cycle) {
-  return lmf_model_be_ref(0, 2, set >> 2, set & 3, cycle);
+  return lmf_model_rh_ref(0, 2, set >> 2, set & 3, cycle);
 }
 
 // Request states, round robin, takes, reports, the counters and the error bit, timed by hand
@@ -1163,7 +1164,7 @@ static void test_rh_requests(void) {
 
   // A same-bank refresh of set 0 in 119 and its management in 120 bring it to 0 in 122
   errors = lmf_model_error_count();
-  lmf_model_be_ref(0, 1, 0, 0, 119);
+  lmf_model_rh_ref(0, 1, 0, 0, 119);
   EXPECT(lmf_model_rh_raa(0, set_bank(0, 3)) == 8);
   manage_report(0, 120);
   offer(0, 0, 0, 0, NULL, 121);
@@ -1204,9 +1205,9 @@ static void test_rh_requests(void) {
   EXPECT(bank_pick(11, 0, LMF_TIER_REST, 0, 156) == 0);
 
   // Counts floor at 0 and saturate at 1023
-  lmf_model_be_ref(0, 0, 0, 0, 160);
-  lmf_model_be_ref(0, 0, 0, 0, 161);
-  lmf_model_be_ref(0, 0, 0, 0, 162);
+  lmf_model_rh_ref(0, 0, 0, 0, 160);
+  lmf_model_rh_ref(0, 0, 0, 0, 161);
+  lmf_model_rh_ref(0, 0, 0, 0, 162);
   offer(0, 0, 0, 0, NULL, 165);
   EXPECT(lmf_model_rh_raa(0, set_bank(2, 0)) == 0);
   lmf_model_init(0, 71);
@@ -1295,7 +1296,7 @@ static void test_rh_tracker(void) {
   bench.named = 0;
   for (int k = 0; k < 40000; k++, c++) {
     act(bank, (uint32_t)(0x1000 + k % 16), c);
-    if (k % 400 == 399) lmf_model_be_ref(0, 1, 0, 0, c);
+    if (k % 400 == 399) lmf_model_rh_ref(0, 1, 0, 0, c);
     rh_step(&bench, c);
   }
   for (int k = 0; k < 50; k++) rh_step(&bench, c++);

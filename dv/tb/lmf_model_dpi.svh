@@ -79,14 +79,14 @@ import "DPI-C" function int lmf_model_be_credit(input int subch, input longint c
 import "DPI-C" function void lmf_model_set_rh(
   input int enable, input int name_enable, input int raaimt, input int raammt,
   input int ref_dec, input int row_min, input longint cycle);
-import "DPI-C" function int lmf_model_be_act(
+import "DPI-C" function int lmf_model_rh_act(
   input int subch, input int rank, input int bank_group, input int bank, input int row,
   input longint cycle);
-import "DPI-C" function int lmf_model_be_ref(
+import "DPI-C" function int lmf_model_rh_ref(
   input int subch, input int kind, input int rank, input int bank, input longint cycle);
-import "DPI-C" function int lmf_model_manage(
-  input int subch, input int valid, input int ready, input int rank, input int bank,
-  input int row_valid, input bit [143:0] rows, input longint cycle);
+import "DPI-C" function int lmf_model_rh_manage(
+  input int subch, input int rank, input int bank, input int row_valid, input bit [143:0] rows,
+  input int ready, input longint cycle);
 import "DPI-C" function int lmf_model_rh_expect(input int offset, input longint cycle);
 import "DPI-C" function int lmf_model_rh_read(input int offset, input int value,
                                               input longint cycle);
