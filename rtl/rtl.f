@@ -36,6 +36,9 @@ rtl/lmf_qos_bucket.sv
 rtl/lmf_qos_share.sv
 rtl/lmf_qos_timer.sv
 rtl/lmf_qos.sv
+rtl/lmf_rh_count.sv
+rtl/lmf_rh_tracker.sv
+rtl/lmf_rh_track.sv
 rtl/lmf_csr_err.sv
 rtl/lmf_csr.sv
 rtl/lmf_top.sv
