@@ -73,9 +73,9 @@ run-one: $(MODEL_LIB)
 	@echo "test: $(TEST) seed $(SEED) build $(or $(BUILD),default)"
 	@$(call sim_test,$(TEST),$(SEED),$(or $(BUILD),default),$(OUT)/tests/$(TEST).$(SEED).$(or $(BUILD),default).log)
 
-# Unit benches of the scheduler, the ROB, the write buffer and the RAM FIFO
+# Unit benches of the scheduler, the ROB, the write buffer, the RAM FIFO and the row-hammer tracker
 unit:
-	@for bench in sched rob wbuf fifo_ram; do \
+	@for bench in sched rob wbuf fifo_ram rh_track; do \
 	  $(call sim_unit,$${bench},$(SEED),$(OUT)/unit/$${bench}.$(SEED).log) || exit 1; \
 	done
 

@@ -1,0 +1,1 @@
+dv/unit/rh_track/lmf_rh_track_tb.sv
