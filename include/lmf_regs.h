@@ -8,7 +8,7 @@
 #define LMF_ID_VALUE                     0x4C4D4645u
 
 #define LMF_VERSION_OFFSET               0x004u
-#define LMF_VERSION_VALUE                0x00020001u
+#define LMF_VERSION_VALUE                0x00020002u
 #define LMF_VERSION_MINOR_SHIFT          0u
 #define LMF_VERSION_MINOR_MASK           0x0000FFFFu
 #define LMF_VERSION_MAJOR_SHIFT          16u
@@ -63,13 +63,15 @@
 #define LMF_ERR_REFUSED_MASK             0x00000040u
 #define LMF_ERR_UNMAPPED_SHIFT           7u
 #define LMF_ERR_UNMAPPED_MASK            0x00000080u
-#define LMF_ERR_ALL_MASK                 0x000000FFu
+#define LMF_ERR_MANAGE_SHIFT             8u
+#define LMF_ERR_MANAGE_MASK              0x00000100u
+#define LMF_ERR_ALL_MASK                 0x000001FFu
 
 #define LMF_ERR_INFO_OFFSET              0x028u
 #define LMF_ERR_INFO_SOURCE_SHIFT        0u
 #define LMF_ERR_INFO_SOURCE_MASK         0x00000007u
 #define LMF_ERR_INFO_KIND_SHIFT          8u
-#define LMF_ERR_INFO_KIND_MASK           0x00000700u
+#define LMF_ERR_INFO_KIND_MASK           0x00000F00u
 #define LMF_ERR_INFO_OVERFLOW_SHIFT      16u
 #define LMF_ERR_INFO_OVERFLOW_MASK       0x00010000u
 
@@ -79,6 +81,8 @@
 #define LMF_ERR_SOURCE_COH               3u
 #define LMF_ERR_SOURCE_BACK_END          4u
 #define LMF_ERR_SOURCE_APB               5u
+#define LMF_ERR_SOURCE_SUBCH0            6u
+#define LMF_ERR_SOURCE_SUBCH1            7u
 
 #define LMF_ERR_ADDR_LO_OFFSET           0x02Cu
 #define LMF_ERR_ADDR_LO_ADDR_SHIFT       0u
@@ -248,5 +252,34 @@
 /* Reserved, read as zero */
 #define LMF_QOS_RSVD_FIRST_OFFSET        0x194u
 #define LMF_QOS_RSVD_LAST_OFFSET         0x1BCu
+
+/* Activation tracking (RH_CTRL, RH_RAA and RH_DEC protected) */
+#define LMF_RH_CTRL_OFFSET               0x1C0u
+#define LMF_RH_CTRL_RESET                0x00000000u
+#define LMF_RH_CTRL_ENABLE_SHIFT         0u
+#define LMF_RH_CTRL_ENABLE_MASK          0x00000001u
+#define LMF_RH_CTRL_NAME_ENABLE_SHIFT    1u
+#define LMF_RH_CTRL_NAME_ENABLE_MASK     0x00000002u
+
+#define LMF_RH_RAA_OFFSET                0x1C4u
+#define LMF_RH_RAA_RESET                 0x00C00040u
+#define LMF_RH_RAA_RAAIMT_SHIFT          0u
+#define LMF_RH_RAA_RAAIMT_MASK           0x000003FFu
+#define LMF_RH_RAA_RAAMMT_SHIFT          16u
+#define LMF_RH_RAA_RAAMMT_MASK           0x03FF0000u
+
+#define LMF_RH_DEC_OFFSET                0x1C8u
+#define LMF_RH_DEC_RESET                 0x00040020u
+#define LMF_RH_DEC_REF_DEC_SHIFT         0u
+#define LMF_RH_DEC_REF_DEC_MASK          0x000003FFu
+#define LMF_RH_DEC_ROW_MIN_SHIFT         16u
+#define LMF_RH_DEC_ROW_MIN_MASK          0x03FF0000u
+
+#define LMF_RH_REQUESTS_OFFSET           0x1CCu
+#define LMF_RH_HOLD_OFFSET               0x1D0u
+#define LMF_RH_COUNT_SUBCH0_SHIFT        0u
+#define LMF_RH_COUNT_SUBCH0_MASK         0x0000FFFFu
+#define LMF_RH_COUNT_SUBCH1_SHIFT        16u
+#define LMF_RH_COUNT_SUBCH1_MASK         0xFFFF0000u
 
 #endif /* LMF_REGS_H */

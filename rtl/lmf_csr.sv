@@ -36,12 +36,15 @@ module lmf_csr
     output sched_regs_t sched_regs,
     output port_regs_t  port_regs,
     output qos_regs_t   qos_regs,
+    output rh_regs_t    rh_regs,
     output logic        quiesce,
 
     // Status
     input logic                                      idle,
     input mode_e [NumSubch-1:0]                      mode,
     input logic  [NumSubch-1:0][NumClasses-1:0][6:0] class_occupancy,
+    input logic  [NumSubch-1:0]                      rh_request_taken,
+    input logic  [NumSubch-1:0]                      rh_held_any,
 
     // Error reports; several can arrive in one cycle
     input logic       [NumAxiPorts-1:0]                error_valid,
@@ -54,7 +57,8 @@ module lmf_csr
     input logic                                        coh_credit_error,
     input line_addr_t                                  coh_credit_error_line,
     input logic                                        coh_decode_error,
-    input line_addr_t                                  coh_decode_error_line
+    input line_addr_t                                  coh_decode_error_line,
+    input logic       [   NumSubch-1:0]                manage_error
 );
 
   typedef logic [11:0] offset_t;
@@ -102,12 +106,18 @@ module lmf_csr
   localparam offset_t RegQosReservedFirst = 12'h194;
   localparam offset_t RegQosReservedLast = 12'h1BC;
 
+  localparam offset_t RegRhCtrl = 12'h1C0;
+  localparam offset_t RegRhRaa = 12'h1C4;
+  localparam offset_t RegRhDec = 12'h1C8;
+  localparam offset_t RegRhRequests = 12'h1CC;
+  localparam offset_t RegRhHold = 12'h1D0;
+
   // Identification
   localparam word_t IdValue = 32'h4C4D_4645;
-  localparam word_t VersionValue = 32'h0002_0001;
+  localparam word_t VersionValue = 32'h0002_0002;
 
   // Error status bits
-  localparam int unsigned NumErrBits = 8;
+  localparam int unsigned NumErrBits = 9;
   localparam int unsigned ErrKindWidth = $clog2(NumErrBits);
   localparam int unsigned ErrSourceWidth = 3;
   localparam int unsigned ErrOverflowBit = 16;
@@ -121,6 +131,7 @@ module lmf_csr
   localparam sched_regs_t SchedReset = sched_regs_default();
   localparam port_regs_t PortReset = port_regs_default();
   localparam qos_regs_t QosReset = qos_regs_default();
+  localparam rh_regs_t RhReset = rh_regs_default();
 
   typedef enum logic [2:0] {
     AccessNone,
@@ -304,6 +315,26 @@ module lmf_csr
     return word;
   endfunction
 
+  function automatic word_t rh_read(rh_regs_t regs, offset_t offset);
+    word_t word = '0;
+    case (offset)
+      RegRhCtrl: begin
+        word[0] = regs.enable;
+        word[1] = regs.name_enable;
+      end
+      RegRhRaa: begin
+        word[RaaWidth-1:0] = regs.raaimt;
+        word[16+:RaaWidth] = regs.raammt;
+      end
+      RegRhDec: begin
+        word[RaaWidth-1:0] = regs.ref_dec;
+        word[16+:TrackCountWidth] = regs.row_min;
+      end
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
   // Write views of the protected groups; other offsets leave the group unchanged
   function automatic map_regs_t map_write(map_regs_t regs, offset_t offset, word_t word);
     map_regs_t next = regs;
@@ -432,6 +463,29 @@ module lmf_csr
     return next;
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits above each field are reserved.
+  function automatic rh_regs_t rh_write(rh_regs_t regs, offset_t offset, word_t word);
+    /* verilator lint_on UNUSEDSIGNAL */
+    rh_regs_t next = regs;
+    case (offset)
+      RegRhCtrl: begin
+        next.enable = word[0];
+        next.name_enable = word[1];
+      end
+      RegRhRaa: begin
+        next.raaimt = word[RaaWidth-1:0];
+        next.raammt = word[16+:RaaWidth];
+      end
+      RegRhDec: begin
+        next.ref_dec = word[RaaWidth-1:0];
+        next.row_min = word[16+:TrackCountWidth];
+      end
+      default: next = regs;
+    endcase
+    return next;
+  endfunction
+
   // Legality of whole groups
   /* verilator lint_off UNUSEDSIGNAL */
   // Hash masks have no legality rule.
@@ -478,12 +532,19 @@ module lmf_csr
         (regs.mode_timeout != '0) && (regs.starve_threshold != '0) && (regs.wait_limit != '0);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The enables, REF_DEC and ROW_MIN have no legality rule.
+  function automatic logic rh_legal(rh_regs_t regs);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return (regs.raaimt != '0) && (regs.raammt >= regs.raaimt);
+  endfunction
+
   // Decode the access type of an offset
   function automatic access_e decode_access(offset_t offset);
     access_e access;
     case (offset)
       RegId, RegVersion, RegBuild, RegStatus, RegOccupancy0, RegOccupancy1, RegErrInfo,
-          RegErrAddrLo, RegErrAddrHi:
+          RegErrAddrLo, RegErrAddrHi, RegRhRequests, RegRhHold:
       access = AccessRead;
       RegCtrl: access = AccessControl;
       RegErrStatus: access = AccessErrClear;
@@ -491,7 +552,7 @@ module lmf_csr
       RegMapSel, RegMapBankGroupSel, RegMapColumn0, RegMapColumn1, RegAdmitReserve,
           RegAdmitAlpha, RegAdmitRobReserve, RegAdmitBankQueue, RegAdmitWeight, RegAdmitRobCap,
           RegSchedWatermark, RegSchedTimeout, RegSchedBank, RegQosRtLevel, RegQosRate,
-          RegQosBurst, RegQosTick, RegQosLatency:
+          RegQosBurst, RegQosTick, RegQosLatency, RegRhCtrl, RegRhRaa, RegRhDec:
       access = AccessProtected;
       default: begin
         if (offset[1:0] != 2'b00) begin
@@ -516,6 +577,8 @@ module lmf_csr
   logic    [  ErrKindWidth-1:0] err_kind;
   logic                         err_overflow;
   logic    [     AddrWidth-1:0] err_addr;
+  word_t                        rh_requests;
+  word_t                        rh_hold;
 
   // APB transfer stages
   logic                         check_q;
@@ -577,10 +640,13 @@ module lmf_csr
       end
       RegErrAddrLo: read_word = err_addr[31:0];
       RegErrAddrHi: read_word[AddrWidth-33:0] = err_addr[AddrWidth-1:32];
+      RegRhRequests: read_word = rh_requests;
+      RegRhHold: read_word = rh_hold;
       default: begin
         if (access_q == AccessProtected) begin
           read_word = map_read(map_regs, offset_q) | admit_read(admit_regs, offset_q) | sched_read(
               sched_regs, offset_q) | port_read(port_regs, offset_q) | qos_read(qos_regs, offset_q);
+          read_word = read_word | rh_read(rh_regs, offset_q);
         end
       end
     endcase
@@ -591,7 +657,8 @@ module lmf_csr
     candidate_word = merge_word(read_word, write_data_q, lane_mask_q);
     candidate_legal = map_legal(map_write(map_regs, offset_q, candidate_word)) &&
         admit_legal(admit_write(admit_regs, offset_q, candidate_word)) &&
-        sched_legal(sched_write(sched_regs, offset_q, candidate_word));
+        sched_legal(sched_write(sched_regs, offset_q, candidate_word)) &&
+        rh_legal(rh_write(rh_regs, offset_q, candidate_word));
     check_refused = write_q && (access_q == AccessProtected) &&
         !(quiesce_q && idle && candidate_legal);
   end
@@ -656,7 +723,7 @@ module lmf_csr
   always_comb begin
     protected_old = map_read(map_regs, offset_q) | admit_read(admit_regs, offset_q) |
         sched_read(sched_regs, offset_q) | port_read(port_regs, offset_q);
-    protected_old = protected_old | qos_read(qos_regs, offset_q);
+    protected_old = protected_old | qos_read(qos_regs, offset_q) | rh_read(rh_regs, offset_q);
     protected_word = merge_word(protected_old, write_data_q, lane_mask_q);
   end
 
@@ -670,6 +737,7 @@ module lmf_csr
       sched_regs <= SchedReset;
       port_regs <= PortReset;
       qos_regs <= QosReset;
+      rh_regs <= RhReset;
     end else if (write_accept) begin
       if (access_q == AccessControl) begin
         quiesce_q <= lane_mask_q[0] ? write_data_q[0] : quiesce_q;
@@ -684,11 +752,22 @@ module lmf_csr
         sched_regs <= sched_write(sched_regs, offset_q, protected_word);
         port_regs  <= port_write(port_regs, offset_q, protected_word);
         qos_regs   <= qos_write(qos_regs, offset_q, protected_word);
+        rh_regs    <= rh_write(rh_regs, offset_q, protected_word);
       end
     end
   end
 
   assign quiesce = quiesce_q;
+
+  // Activation tracking counters
+  lmf_csr_rh u_rh (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .request_taken(rh_request_taken),
+      .held_any     (rh_held_any),
+      .requests     (rh_requests),
+      .hold         (rh_hold)
+  );
 
   // Error status and capture
   lmf_csr_err #(
@@ -708,6 +787,7 @@ module lmf_csr
       .coh_credit_error_line(coh_credit_error_line),
       .coh_decode_error     (coh_decode_error),
       .coh_decode_error_line(coh_decode_error_line),
+      .manage_error         (manage_error),
       .apb_error            (apb_access && (refused_q || unmapped_q)),
       .apb_unmapped         (unmapped_q),
       .apb_addr             (offset_q),
@@ -729,12 +809,13 @@ module lmf_csr
     sched_regs_t sched;
     port_regs_t  port;
     qos_regs_t   qos;
+    rh_regs_t    rh;
   } protected_fields_t;
 
   protected_fields_t protected_fields;
   logic transfer_held;
 
-  assign protected_fields = '{map_regs, admit_regs, sched_regs, port_regs, qos_regs};
+  assign protected_fields = '{map_regs, admit_regs, sched_regs, port_regs, qos_regs, rh_regs};
   assign transfer_held = psel && !(penable && pready);
 
   default clocking @(posedge clk);
@@ -780,7 +861,19 @@ module lmf_csr
   assert property (!$stable(map_regs) |-> quiesce_q [* MapSettleCycles]);
 
   protected_always_legal :
-  assert property (map_legal(map_regs) && admit_legal(admit_regs) && sched_legal(sched_regs));
+  assert property (map_legal(
+      map_regs
+  ) && admit_legal(
+      admit_regs
+  ) && sched_legal(
+      sched_regs
+  ) && rh_legal(
+      rh_regs
+  ));
+
+  protected_refused_without_quiesce :
+  assert property (check_q && write_q && access_q == AccessProtected && !(quiesce_q && idle) |=>
+                   refused_q && !write_ok_q);
 `endif
 
 endmodule

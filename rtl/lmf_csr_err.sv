@@ -5,7 +5,7 @@ module lmf_csr_err
 #(
     parameter type alloc_t = lmf_pkg::alloc_t,
     parameter type be_ret_t = lmf_pkg::be_ret_t,
-    localparam int unsigned NumErrBits = 8,
+    localparam int unsigned NumErrBits = 9,
     localparam int unsigned ErrKindWidth = $clog2(NumErrBits),
     localparam int unsigned ErrSourceWidth = 3
 ) (
@@ -32,6 +32,9 @@ module lmf_csr_err
     input logic       coh_decode_error,
     input line_addr_t coh_decode_error_line,
 
+    // Management reports without a request taken
+    input logic [NumSubch-1:0] manage_error,
+
     // APB access errors
     input logic        apb_error,
     input logic        apb_unmapped,
@@ -48,11 +51,13 @@ module lmf_csr_err
 
   localparam int unsigned ErrBitRefused = 6;
   localparam int unsigned ErrBitUnmapped = 7;
+  localparam int unsigned ErrBitManage = 8;
   localparam int unsigned LineTableWidth = 64;
 
   // Error sources, in capture priority order
   localparam int unsigned ErrSourceReturn = NumAxiPorts;
-  localparam int unsigned ErrSourceCohCredit = NumAxiPorts + NumSubch;
+  localparam int unsigned ErrSourceManage = NumAxiPorts + NumSubch;
+  localparam int unsigned ErrSourceCohCredit = ErrSourceManage + NumSubch;
   localparam int unsigned ErrSourceCohDecode = ErrSourceCohCredit + 1;
   localparam int unsigned ErrSourceApb = ErrSourceCohDecode + 1;
   localparam int unsigned NumErrSources = ErrSourceApb + 1;
@@ -61,6 +66,7 @@ module lmf_csr_err
   localparam logic [ErrSourceWidth-1:0] SourceCodeCoh = ErrSourceWidth'(NumAxiPorts);
   localparam logic [ErrSourceWidth-1:0] SourceCodeBackEnd = ErrSourceWidth'(NumAxiPorts + 1);
   localparam logic [ErrSourceWidth-1:0] SourceCodeApb = ErrSourceWidth'(NumAxiPorts + 2);
+  localparam logic [ErrSourceWidth-1:0] SourceCodeSubch = ErrSourceWidth'(NumAxiPorts + 3);
 
   function automatic logic [AddrWidth-1:0] line_to_addr(line_addr_t line);
     return {line, LineOffsetWidth'(0)};
@@ -124,6 +130,13 @@ module lmf_csr_err
       event_kind[ErrSourceReturn+subch]   = ErrKindWidth'(ErrReturn - ErrBurst);
       event_source[ErrSourceReturn+subch] = SourceCodeBackEnd;
       event_addr[ErrSourceReturn+subch]   = line_to_addr(line_addr_t'(table_read_data[subch]));
+    end
+
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      event_valid[ErrSourceManage+subch]  = manage_error[subch];
+      event_kind[ErrSourceManage+subch]   = ErrKindWidth'(ErrBitManage);
+      event_source[ErrSourceManage+subch] = SourceCodeSubch + ErrSourceWidth'(subch);
+      event_addr[ErrSourceManage+subch]   = '0;
     end
 
     event_valid[ErrSourceCohCredit] = coh_credit_error;

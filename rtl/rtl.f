@@ -40,6 +40,7 @@ rtl/lmf_rh_count.sv
 rtl/lmf_rh_tracker.sv
 rtl/lmf_rh_track.sv
 rtl/lmf_csr_err.sv
+rtl/lmf_csr_rh.sv
 rtl/lmf_csr.sv
 rtl/lmf_top.sv
 rtl/lmf_top_min.sv
