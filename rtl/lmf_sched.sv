@@ -37,6 +37,9 @@ module lmf_sched
     input logic [PoolEntries-1:0] entry_due,
     input logic [PoolEntries-1:0] entry_admitted_due,
 
+    // Banks over their activation limit
+    input logic [NumBanks-1:0] bank_hold,
+
     // Sets looked up by admission this cycle
     input logic [NumBankSets-1:0] lookup_set,
 
@@ -99,6 +102,9 @@ module lmf_sched
   logic                                          write_pending;
   logic       [PoolEntries-1:0]                  wait_counted;
   logic       [PoolEntries-1:0]                  due_held;
+  logic       [PoolEntries-1:0]                  entry_act_hold;
+  logic       [PoolEntries-1:0]                  act_held;
+  logic       [PoolEntries-1:0]                  held;
   logic       [PoolEntries-1:0]                  held_last;
   logic       [PoolEntries-1:0]                  held_before;
   logic       [PoolEntries-1:0]                  set_counted;
@@ -229,6 +235,17 @@ module lmf_sched
   // Hide a reused line's old data state from qualify
   assign line_complete = data_complete & ~alloc_hit;
 
+  // Activation hold per entry
+  lmf_sched_hold u_hold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bank_hold (bank_hold),
+      .entry_bank(entry_bank),
+      .alloc_hit (alloc_hit),
+      .alloc_bank(bank_of(alloc.req.dram)),
+      .entry_hold(entry_act_hold)
+  );
+
   // Qualify
   lmf_sched_qualify u_qualify (
       .clk               (clk),
@@ -251,10 +268,12 @@ module lmf_sched
       .wait_urgent       (wait_urgent),
       .entry_due         (entry_due),
       .entry_admitted_due(entry_admitted_due),
+      .entry_act_hold    (entry_act_hold),
       .pickable_write    (pickable_write),
       .read_pending      (read_pending),
       .write_pending     (write_pending),
       .due_held          (due_held),
+      .act_held          (act_held),
       .wait_counted      (wait_counted),
       .qualified         (qualified),
       .qualified_tier    (qualified_tier),
@@ -263,12 +282,14 @@ module lmf_sched
   );
 
   // Keep the hold of the last two cycles. An entry being allocated reads as not held before.
+  assign held = due_held | act_held;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_last   <= '0;
       held_before <= '0;
     end else begin
-      held_last   <= due_held;
+      held_last   <= held;
       held_before <= held_last & ~alloc_hit;
     end
   end
@@ -280,7 +301,7 @@ module lmf_sched
       now_set[entry] = alloc_hit[entry] ? bank_set_of(bank_of(alloc.req.dram)) :
           bank_set_of(entry_bank[entry]);
       set_counted[entry] = now_valid[entry] && !now_forwarded[entry] &&
-          !(due_held[entry] && held_last[entry] && held_before[entry] && !alloc_hit[entry]);
+          !(held[entry] && held_last[entry] && held_before[entry] && !alloc_hit[entry]);
     end
     set_busy = lookup_set;
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
@@ -648,6 +669,34 @@ module lmf_sched
   assert property (@(posedge clk) disable iff (!rst_n)
     pick_now.valid |-> !due_held_at_qualify[pick_now.entry])
   else $error("pick of entry %0d, which was held by a due refresh", $sampled(pick_now.entry));
+
+  // Qualify saw the bank holds of three cycles before the select, and the row hits of two
+  logic [2:0][NumBanks-1:0] bank_hold_past;
+  logic [1:0][PoolEntries-1:0] row_hit_past;
+  logic act_hold_at_qualify;
+
+  always_ff @(posedge clk) begin
+    bank_hold_past <= {bank_hold_past[1:0], bank_hold};
+    row_hit_past   <= {row_hit_past[0], entry_row_hit};
+  end
+
+  assign act_hold_at_qualify = bank_hold_past[2][pick_now.bank];
+
+  act_held_not_picked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_now.valid && !pick_now.forwarded && act_hold_at_qualify && $past(
+      rst_n, 3
+  ) |-> row_hit_past[1][pick_now.entry])
+  else
+    $error(
+        "pick of entry %0d, a row miss in bank %0d under the activation hold",
+        $sampled(
+            pick_now.entry
+        ),
+        $sampled(
+            pick_now.bank
+        )
+    );
 
   // A set reads busy from its lookup to the cycle of its command
   logic [NumBankSets-1:0] lookup_set_last;

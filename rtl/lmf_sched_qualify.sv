@@ -31,6 +31,7 @@ module lmf_sched_qualify
     input logic [PoolEntries-1:0] wait_urgent,
     input logic [PoolEntries-1:0] entry_due,
     input logic [PoolEntries-1:0] entry_admitted_due,
+    input logic [PoolEntries-1:0] entry_act_hold,
 
     // Mode inputs
     output logic [PoolEntries-1:0] pickable_write,
@@ -39,6 +40,7 @@ module lmf_sched_qualify
 
     // This cycle's result and its registered copy
     output logic  [PoolEntries-1:0] due_held,
+    output logic  [PoolEntries-1:0] act_held,
     output logic  [PoolEntries-1:0] wait_counted,
     output logic  [PoolEntries-1:0] qualified,
     output tier_e [PoolEntries-1:0] qualified_tier,
@@ -60,6 +62,7 @@ module lmf_sched_qualify
   logic  [PoolEntries-1:0] eligible;
   logic  [PoolEntries-1:0] mode_kind;
   logic  [PoolEntries-1:0] due_exempt;
+  logic  [PoolEntries-1:0] held;
   logic  [PoolEntries-1:0] starving_ready;
   logic  [PoolEntries-1:0] holdable_hit;
   logic  [PoolEntries-1:0] qualify_ok;
@@ -82,14 +85,26 @@ module lmf_sched_qualify
     end
   end
 
+  // Hold back the entries of a bank over its activation limit unless they need no activation.
+  // No urgency or class exempts them. The per-entry hold is a flop, so this term settles well
+  // before the due hold and the OR below adds no depth to the pending-write count.
+  always_comb begin
+    for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
+      act_held[entry] = entry_act_hold[entry] && entry_valid[entry] &&
+          !entry_forwarded[entry] && !entry_row_hit[entry];
+    end
+  end
+
+  assign held = due_held | act_held;
+
   // Sort out what could be picked, ignoring the mode
   always_comb begin
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
       data_ready[entry] = !entry_write[entry] || (data_complete[entry] && !merge_pending[entry]);
       pickable_write[entry] = entry_valid[entry] && entry_write[entry] && !blocked[entry] &&
-          !pinned[entry] && data_ready[entry] && !due_held[entry];
+          !pinned[entry] && data_ready[entry] && !held[entry];
       pickable_read[entry] = entry_valid[entry] && !entry_write[entry] &&
-          !entry_forwarded[entry] && !blocked[entry] && !due_held[entry];
+          !entry_forwarded[entry] && !blocked[entry] && !held[entry];
       ready_but_data[entry] = entry_valid[entry] && !blocked[entry] && !pinned[entry] &&
           (entry_bank_ready[entry] || entry_forwarded[entry]);
       ready[entry] = ready_but_data[entry] && data_ready[entry];
@@ -114,22 +129,23 @@ module lmf_sched_qualify
   end
 
   // Mark the starving entries that could go now and the row hits they hold back. The tier
-  // stage applies the hold, so that it ends with the starving entry's pick.
+  // stage applies the hold, so that it ends with the starving entry's pick. A starving entry
+  // under the activation hold cannot go, so it holds back no row hit of its bank.
   always_comb begin
     for (int unsigned entry = 0; entry < PoolEntries; entry++) begin
-      starving_ready[entry] = starving[entry] && ready[entry];
+      starving_ready[entry] = starving[entry] && ready[entry] && !act_held[entry];
       holdable_hit[entry] = entry_valid[entry] && !urgent[entry] && !entry_forwarded[entry] &&
           entry_row_hit[entry];
-      eligible[entry] = ready[entry] && mode_allowed[entry] && !due_held[entry];
+      eligible[entry] = ready[entry] && mode_allowed[entry] && !held[entry];
     end
   end
 
   // Count the wait of a held entry whatever the mode, so that it turns urgent even while its
   // set stays due and the other mode runs
-  assign wait_counted = eligible | (ready & due_held);
+  assign wait_counted = eligible | (ready & held);
 
   // Qualify without waiting for write data, which the select stage checks
-  assign qualify_ok   = ready_but_data & mode_allowed & ~due_held;
+  assign qualify_ok   = ready_but_data & mode_allowed & ~held;
 
   // Rank each entry
   always_comb begin
@@ -184,6 +200,23 @@ module lmf_sched_qualify
   held_counts_wait :
   assert property (@(posedge clk) disable iff (!rst_n) (due_held & ready & ~wait_counted) == '0)
   else $error("held entries %h that are ready do not count their wait", due_held & ready);
+
+  act_held_not_qualified :
+  assert property (@(posedge clk) disable iff (!rst_n) (qualified & $past(act_held)) == '0)
+  else $error("entries %h qualified under the activation hold", $past(act_held) & qualified);
+
+  act_held_not_pickable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((pickable_write | pickable_read) & act_held) == '0)
+  else $error("entries %h under the activation hold count as pickable", act_held);
+
+  act_held_needs_activation :
+  assert property (@(posedge clk) disable iff (!rst_n) (act_held & row_hit) == '0)
+  else $error("row hits or forwarded reads %h under the activation hold", act_held & row_hit);
+
+  act_held_counts_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) (act_held & ready & ~wait_counted) == '0)
+  else $error("entries %h under the activation hold do not count their wait", act_held & ready);
 `endif
 
 endmodule

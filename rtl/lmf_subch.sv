@@ -51,6 +51,9 @@ module lmf_subch
     input  logic    [NumBankSets-1:0] be_set_refresh_busy,
     output logic    [NumBankSets-1:0] be_set_idle,
 
+    // Banks over their activation limit, registered
+    input logic [NumBanks-1:0] bank_hold,
+
     // ROB
     input  logic       [1:0] rob_free_valid,
     input  rob_line_t  [1:0] rob_free_line,
@@ -250,6 +253,7 @@ module lmf_subch
       .raw_blocked_reads(raw_blocked_reads),
       .entry_due(entry_due),
       .entry_admitted_due(entry_admitted_due),
+      .bank_hold(bank_hold),
       .lookup_set(lookup_set),
       .be_open(be_open),
       .be_cmd_credit(be_cmd_credit),

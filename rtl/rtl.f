@@ -22,6 +22,7 @@ rtl/lmf_sched_age.sv
 rtl/lmf_sched_count.sv
 rtl/lmf_sched_qualify.sv
 rtl/lmf_sched_mode.sv
+rtl/lmf_sched_hold.sv
 rtl/lmf_sched.sv
 rtl/lmf_subch.sv
 rtl/lmf_rob_fwd.sv
