@@ -1,4 +1,4 @@
-// Qualify-stage starvation and due-hold check
+// Qualify-stage starvation, due-hold and activation-hold check
 
 module lmf_sched_qualify_check
   import lmf_pkg::*;
@@ -25,8 +25,10 @@ module lmf_sched_qualify_check
     input logic   [PoolEntries-1:0] marked,
     input logic   [PoolEntries-1:0] entry_due,
     input logic   [PoolEntries-1:0] entry_admitted_due,
+    input logic   [PoolEntries-1:0] entry_act_hold,
     input logic   [PoolEntries-1:0] eligible,
     input logic   [PoolEntries-1:0] due_held,
+    input logic   [PoolEntries-1:0] act_held,
     input logic   [PoolEntries-1:0] wait_counted,
     input logic   [PoolEntries-1:0] qualified,
     input tier_e  [PoolEntries-1:0] qualified_tier,
@@ -44,6 +46,9 @@ module lmf_sched_qualify_check
   logic [PoolEntries-1:0] hit_goes;
   logic [PoolEntries-1:0] held_expected;
   logic [PoolEntries-1:0] held_last;
+  logic [PoolEntries-1:0] act_expected;
+  logic [PoolEntries-1:0] act_last;
+  logic [PoolEntries-1:0] free_to_go;
 
   // Find the starving entries that could be picked now, and the row hits they would hold
   always_comb begin
@@ -70,6 +75,16 @@ module lmf_sched_qualify_check
     end
   end
 
+  // Form the activation hold: every entry of a held bank that needs an activation, whatever its
+  // urgency or class
+  always_comb begin
+    for (int entry = 0; entry < PoolEntries; entry++) begin
+      act_expected[entry] = entry_act_hold[entry] && entry_valid[entry] &&
+          !entry_forwarded[entry] && !entry_row_hit[entry];
+      free_to_go[entry] = could_go[entry] && !act_expected[entry];
+    end
+  end
+
   // Register the expected marks as qualify does
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,18 +92,20 @@ module lmf_sched_qualify_check
       holdable_expected <= '0;
       coherent_expected <= '0;
       held_last         <= '0;
+      act_last          <= '0;
     end else begin
-      starving_expected <= starving & could_go;
+      starving_expected <= starving & free_to_go;
       holdable_expected <= hit_holdable;
       coherent_expected <= marked & ~starving & ~wait_urgent & ~qos_urgent;
       held_last         <= due_held;
+      act_last          <= act_held;
     end
   end
 
   // Assertions
   starving_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) (starving & could_go & ~eligible) == '0)
-  else $error("starving entries not eligible: %h", $sampled(starving & could_go & ~eligible));
+  assert property (@(posedge clk) disable iff (!rst_n) (starving & free_to_go & ~eligible) == '0)
+  else $error("starving entries not eligible: %h", $sampled(starving & free_to_go & ~eligible));
 
   starving_marked :
   assert property (@(posedge clk) disable iff (!rst_n) qualified_starving == starving_expected)
@@ -100,8 +117,8 @@ module lmf_sched_qualify_check
 
   // An entry that a coherent request waits for goes in either mode, in the coherent tier
   marked_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) (marked & could_go & ~eligible) == '0)
-  else $error("marked entries not eligible: %h", $sampled(marked & could_go & ~eligible));
+  assert property (@(posedge clk) disable iff (!rst_n) (marked & free_to_go & ~eligible) == '0)
+  else $error("marked entries not eligible: %h", $sampled(marked & free_to_go & ~eligible));
 
   due_hold_exact :
   assert property (@(posedge clk) disable iff (!rst_n) due_held == held_expected)
@@ -137,12 +154,34 @@ module lmf_sched_qualify_check
 
   free_wait_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (~due_held & (eligible ^ wait_counted)) == '0)
+    (~due_held & ~act_held & (eligible ^ wait_counted)) == '0)
   else
     $error(
         "entries %h count their wait apart from their eligibility",
         $sampled(
-            ~due_held & (eligible ^ wait_counted)
+            ~due_held & ~act_held & (eligible ^ wait_counted)
+        )
+    );
+
+  act_hold_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) act_held == act_expected)
+  else $error("activation holds %h, expected %h", $sampled(act_held), $sampled(act_expected));
+
+  act_held_not_eligible :
+  assert property (@(posedge clk) disable iff (!rst_n) (act_held & eligible) == '0)
+  else $error("entries %h eligible under the activation hold", $sampled(act_held & eligible));
+
+  act_held_not_qualified :
+  assert property (@(posedge clk) disable iff (!rst_n) (qualified & act_last) == '0)
+  else $error("entries %h qualified under the activation hold", $sampled(qualified & act_last));
+
+  act_held_wait_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) (act_held & (could_go ^ wait_counted)) == '0)
+  else
+    $error(
+        "entries %h under the activation hold count their wait apart from their readiness",
+        $sampled(
+            act_held & (could_go ^ wait_counted)
         )
     );
 
