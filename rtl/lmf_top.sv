@@ -12,7 +12,10 @@ module lmf_top
     parameter type coh_rsp_t = lmf_pkg::coh_rsp_t,
     parameter type be_cmd_t = lmf_pkg::be_cmd_t,
     parameter type be_ret_t = lmf_pkg::be_ret_t,
-    parameter type be_evt_t = lmf_pkg::be_evt_t
+    parameter type be_evt_t = lmf_pkg::be_evt_t,
+    parameter type be_act_t = lmf_pkg::be_act_t,
+    parameter type be_ref_t = lmf_pkg::be_ref_t,
+    parameter type manage_req_t = lmf_pkg::manage_req_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -56,6 +59,15 @@ module lmf_top
     input  logic    [NumSubch-1:0][NumBankSets-1:0] be_set_refresh_busy,
     output logic    [NumSubch-1:0][NumBankSets-1:0] be_set_idle,
     input  logic    [NumSubch-1:0]                  be_idle,
+
+    // Activation tracking, one per subchannel
+    input  logic        [NumSubch-1:0] be_act_valid,
+    input  be_act_t     [NumSubch-1:0] be_act,
+    input  logic        [NumSubch-1:0] be_ref_valid,
+    input  be_ref_t     [NumSubch-1:0] be_ref,
+    output logic        [NumSubch-1:0] manage_valid,
+    input  logic        [NumSubch-1:0] manage_ready,
+    output manage_req_t [NumSubch-1:0] manage,
 
     // APB4 registers
     input  logic        psel,
@@ -113,6 +125,7 @@ module lmf_top
   sched_regs_t                                        sched_regs;
   port_regs_t                                         port_regs;
   qos_regs_t                                          qos_regs;
+  rh_regs_t                                           rh_regs;
   logic                                               quiesce;
   logic                                               idle;
   mode_e       [   NumSubch-1:0]                      subch_mode;
@@ -122,6 +135,10 @@ module lmf_top
   logic        [NumAxiPorts-1:0][ AddrWidth-1:0]      port_error_addr;
   logic        [NumAxiPorts-1:0]                      port_error_overflow;
   alloc_t      [   NumSubch-1:0]                      alloc;
+  logic        [   NumSubch-1:0]                      rh_request_taken;
+  logic        [   NumSubch-1:0]                      rh_held_any;
+  logic        [   NumSubch-1:0]                      rh_manage_error;
+  logic        [   NumSubch-1:0]                      rh_idle;
 
   lmf_csr #(
       .Cfg(Cfg),
@@ -147,10 +164,13 @@ module lmf_top
       .sched_regs(sched_regs),
       .port_regs(port_regs),
       .qos_regs(qos_regs),
+      .rh_regs(rh_regs),
       .quiesce(quiesce),
       .idle(idle),
       .mode(subch_mode),
       .class_occupancy(class_occupancy),
+      .rh_request_taken(rh_request_taken),
+      .rh_held_any(rh_held_any),
       .error_valid(port_error_valid),
       .error_code(port_error_code),
       .error_addr(port_error_addr),
@@ -161,7 +181,8 @@ module lmf_top
       .coh_credit_error(coh_credit_error),
       .coh_credit_error_line(coh_credit_error_line),
       .coh_decode_error(coh_decode_error),
-      .coh_decode_error_line(coh_decode_error_line)
+      .coh_decode_error_line(coh_decode_error_line),
+      .manage_error(rh_manage_error)
   );
 
   // AXI ports
@@ -309,6 +330,7 @@ module lmf_top
   line_data_t [   NumSubch-1:0]                  fwd_data;
   logic       [   NumSubch-1:0]                  fwd_credit_return;
   logic       [   NumSubch-1:0]                  subch_empty;
+  logic       [   NumSubch-1:0][   NumBanks-1:0] bank_hold;
 
   logic       [   NumSubch-1:0]                  coh_req_valid_subch;
   line_req_t  [   NumSubch-1:0]                  coh_line_req;
@@ -340,6 +362,31 @@ module lmf_top
   end
 
   for (genvar subch = 0; subch < NumSubch; subch++) begin : g_subch
+    // Activation tracking
+    lmf_rh_track #(
+        .Cfg(Cfg),
+        .be_act_t(be_act_t),
+        .be_ref_t(be_ref_t),
+        .manage_req_t(manage_req_t)
+    ) u_rh_track (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .regs(rh_regs),
+        .open(be_open[subch]),
+        .be_act_valid(be_act_valid[subch]),
+        .be_act(be_act[subch]),
+        .be_ref_valid(be_ref_valid[subch]),
+        .be_ref(be_ref[subch]),
+        .manage_valid(manage_valid[subch]),
+        .manage_ready(manage_ready[subch]),
+        .manage(manage[subch]),
+        .bank_hold(bank_hold[subch]),
+        .idle(rh_idle[subch]),
+        .request_taken(rh_request_taken[subch]),
+        .held_any(rh_held_any[subch]),
+        .manage_error(rh_manage_error[subch])
+    );
+
     lmf_subch #(
         .Cfg(Cfg),
         .Subch(subch),
@@ -380,6 +427,7 @@ module lmf_top
         .be_set_refresh_due(be_set_refresh_due[subch]),
         .be_set_refresh_busy(be_set_refresh_busy[subch]),
         .be_set_idle(be_set_idle[subch]),
+        .bank_hold(bank_hold[subch]),
         .rob_free_valid(rob_free_valid[subch]),
         .rob_free_line(rob_free_line[subch]),
         .rob_free_source(rob_free_source[subch]),
@@ -516,7 +564,7 @@ module lmf_top
 
   // Idle
   assign idle = ports_open && !(|port_busy) && (&subch_empty) && rob_empty && coh_credits_home
-      && !coh_busy;
+      && !coh_busy && (&rh_idle);
 
 `ifndef SYNTHESIS
   // Assertions

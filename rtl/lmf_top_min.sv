@@ -2,7 +2,11 @@
 
 module lmf_top_min
   import lmf_pkg::*;
-(
+#(
+    parameter type be_act_t = lmf_pkg::be_act_t,
+    parameter type be_ref_t = lmf_pkg::be_ref_t,
+    parameter type manage_req_t = lmf_pkg::manage_req_t
+) (
     input logic clk,
     input logic rst_n,
 
@@ -46,6 +50,15 @@ module lmf_top_min
     output logic    [NumSubch-1:0][NumBankSets-1:0] be_set_idle,
     input  logic    [NumSubch-1:0]                  be_idle,
 
+    // Activation tracking, one per subchannel
+    input  logic        [NumSubch-1:0] be_act_valid,
+    input  be_act_t     [NumSubch-1:0] be_act,
+    input  logic        [NumSubch-1:0] be_ref_valid,
+    input  be_ref_t     [NumSubch-1:0] be_ref,
+    output logic        [NumSubch-1:0] manage_valid,
+    input  logic        [NumSubch-1:0] manage_ready,
+    output manage_req_t [NumSubch-1:0] manage,
+
     // APB4 registers
     input  logic        psel,
     input  logic        penable,
@@ -65,7 +78,10 @@ module lmf_top_min
 );
 
   lmf_top #(
-      .Cfg(LmfCfgMin)
+      .Cfg(LmfCfgMin),
+      .be_act_t(be_act_t),
+      .be_ref_t(be_ref_t),
+      .manage_req_t(manage_req_t)
   ) u_top (
       .clk(clk),
       .rst_n(rst_n),
@@ -103,6 +119,13 @@ module lmf_top_min
       .be_set_refresh_busy(be_set_refresh_busy),
       .be_set_idle(be_set_idle),
       .be_idle(be_idle),
+      .be_act_valid(be_act_valid),
+      .be_act(be_act),
+      .be_ref_valid(be_ref_valid),
+      .be_ref(be_ref),
+      .manage_valid(manage_valid),
+      .manage_ready(manage_ready),
+      .manage(manage),
       .psel(psel),
       .penable(penable),
       .pwrite(pwrite),
