@@ -17,8 +17,8 @@ UNIT ?=
 COVERAGE_RUNS ?= dv/coverage/runs.txt
 
 # Units of each build that hold logic, laid out one at a time
-PNR_UNITS := lmf_csr lmf_qos lmf_coh_port lmf_axi_port lmf_subch lmf_rob
-PNR_UNITS_MIN := lmf_csr lmf_axi_port lmf_subch lmf_rob
+PNR_UNITS := lmf_csr lmf_qos lmf_coh_port lmf_axi_port lmf_subch lmf_rob lmf_rh_track
+PNR_UNITS_MIN := lmf_csr lmf_axi_port lmf_subch lmf_rob lmf_rh_track
 pnr_min = $(filter min,$(BUILD))
 
 include tools/flow.mk
