@@ -49,7 +49,7 @@ equiv_unit = (test -d $(EQUIV_LIB_DIR) || { echo "equiv: no ASAP7 platform at $(
 # Equivalence of each unit's synthesized and routed netlist with its RTL
 
 EQUIV_UNITS := lmf_axi_port lmf_coh_port lmf_admit lmf_hazard lmf_wbuf lmf_bank_track lmf_sched \
-  lmf_rob lmf_qos lmf_csr lmf_subch
+  lmf_rob lmf_qos lmf_csr lmf_subch lmf_rh_track
 PNR_DIR ?= $(OUT)/pnr
 EQUIV_THREADS ?= 2
 NETLIST_EQUIV_WALL ?= 1800
