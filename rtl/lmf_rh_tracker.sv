@@ -119,15 +119,20 @@ module lmf_rh_tracker
   assign ram_word = track_word_t'(ram_read_data[WordBits-1:0]);
 
   // Advance the pipeline
+  // Compare the banks one stage early, so the forwarding select comes from a flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_valid  <= 1'b0;
-      write_valid   <= 1'b0;
-      written_valid <= 1'b0;
+      update_valid    <= 1'b0;
+      write_valid     <= 1'b0;
+      written_valid   <= 1'b0;
+      forward_write   <= 1'b0;
+      forward_written <= 1'b0;
     end else begin
-      update_valid  <= enable && act_valid;
-      write_valid   <= enable && update_valid;
-      written_valid <= enable && write_valid;
+      update_valid    <= enable && act_valid;
+      write_valid     <= enable && update_valid;
+      written_valid   <= enable && write_valid;
+      forward_write   <= enable && act_valid && update_valid && (update_bank == act_bank);
+      forward_written <= enable && act_valid && write_valid && (write_bank == act_bank);
     end
   end
 
@@ -144,8 +149,6 @@ module lmf_rh_tracker
   // Take the newest copy of the word
   // The RAM does not return a word written at the edge of its read, so the word
   // written then is kept one more cycle and forwarded.
-  assign forward_write   = write_valid && (write_bank == update_bank);
-  assign forward_written = written_valid && (written_bank == update_bank);
 
   always_comb begin
     if (forward_write) source = write_word;
@@ -327,6 +330,12 @@ module lmf_rh_tracker
   assert property (@(posedge clk) disable iff (!rst_n)
     update_valid && !forward_write |-> source == (written[update_bank] ? shadow[update_bank] : '0))
   else $error("bank %0d updates from a stale word", update_bank);
+
+  a_forward_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_valid |-> forward_write == (write_valid && write_bank == update_bank) &&
+      forward_written == (written_valid && written_bank == update_bank))
+  else $error("bank %0d forwarding select wrong", update_bank);
 
   a_ram_word_known :
   assert property (@(posedge clk) disable iff (!rst_n)
