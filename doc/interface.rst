@@ -170,6 +170,21 @@ per subchannel.
      - in
      - 2 bits
      - The back end holds nothing of the block (see Clock and reset)
+   * - ``be_act_valid``, ``be_act``
+     - in
+     - ``be_act_t`` x2
+     - Activation report (rank, bank group, bank, row), one per ACT that the
+       back end issues (see Back-end interface)
+   * - ``be_ref_valid``, ``be_ref``
+     - in
+     - ``be_ref_t`` x2
+     - Refresh report (kind, rank, bank), one per all-bank refresh, same-bank
+       refresh or management operation performed
+   * - ``manage_valid``, ``manage``, ``manage_ready``
+     - out, out, in
+     - ``manage_req_t`` x2
+     - Management request (rank and bank of the set, and per bank group a row
+       and a row-valid bit)
    * - ``psel`` ... ``pslverr``
      - APB4
      - 12-bit address, 32-bit data
@@ -603,7 +618,8 @@ An entry is eligible when its predecessor on the same line has been picked,
 its non-modifiable order predecessor (if any) has been picked, its data and
 the data of every write merged into it have been written into the write buffer
 (writes), it is not pinned by a forwarded read, its bank is ready, the mode
-allows it, and it is not held by a due refresh (below). A bank is ready when
+allows it, and it is held neither by a due refresh nor by the activation hold
+(below). A bank is ready when
 the back end's last event for it has counted down its busy cycles, neither its
 rank nor its set is refresh-busy, and the subchannel has not picked the bank
 in the last ``bank_gap`` cycles. The busy cycles count down in every cycle,
@@ -634,18 +650,19 @@ no read is pending and a write is, or when a write has waited ``mode_timeout``
 cycles. It ends after at least ``min_batch`` write picks once pending writes
 fall to ``write_low``, when no write can be picked and a read is pending, or
 when a read has waited ``mode_timeout`` cycles. Writes that cannot be picked
-(data incomplete, blocked, pinned or held by a due refresh) count neither
-toward starting write mode nor toward keeping it, and a held read does not
-count as a pending read.
+(data incomplete, blocked, pinned, or held by a due refresh or the activation
+hold) count neither toward starting write mode nor toward keeping it, and a
+held read does not count as a pending read.
 
 Urgency. When a pick goes to bank b, every older entry of bank b counts one
 bypass. At ``starve_threshold`` bypasses an entry turns urgent, and while an
 urgent entry of bank b could be picked, non-urgent row hits of bank b are not.
 Every entry also counts the cycles it waits while eligible, and turns urgent
 at ``wait_limit``, whatever banks the other picks use. An entry held by a due
-refresh counts every cycle in which it would be eligible but for the hold and
-the mode, so neither a due level that never falls nor a mode that bars it can
-keep it waiting past ``wait_limit`` counted cycles.
+refresh or by the activation hold counts every cycle in which it would be
+eligible but for the holds and the mode, so neither a due level that never
+falls nor a mode that bars it can keep it waiting past ``wait_limit`` counted
+cycles.
 QoS latency timers also make an entry urgent. A starvation-urgent write
 refuses new merges and forwards.
 
@@ -703,11 +720,67 @@ and entries that the due level holds can still reach the back end in the
 first four cycles of the level. A held entry keeps counting its bypasses and
 its wait (Urgency), so it turns urgent after at most ``wait_limit`` counted
 cycles and is then picked like any urgent entry. Urgent entries, coherent
-requests and marked entries are never held, so the starvation bound and the
+requests and marked entries are never held by a due refresh, so the starvation bound and the
 coherent wait bound below still hold. With REFRESH_AWARE clear no entry is
 held, and ``be_set_refresh_due`` changes nothing in the pick. The hold level
 is counted whatever REFRESH_AWARE holds, and HOLD_LIMIT is protected like
 REFRESH_AWARE.
+
+Activation hold (both builds). While RH_CTRL.ENABLE is set, the block stops
+sending work that needs an activation to a bank whose rolling activation count
+has reached RAAMMT (Activation tracking, Counts). With raa_b(c) the count of
+bank b in cycle c, an entry of bank b is held by the activation hold in cycle
+c when all of the following hold:
+
+- ENABLE is set in cycle c - 1 and raa_b(c - 1) is at least RAAMMT.
+- The entry is not a row hit (its row is not the open row of its bank, as for
+  the row-hit tier) and not a forwarded read.
+
+Urgent entries, coherent requests and marked entries are held too, because
+RAAMMT stands for a limit of the DRAM. Row hits and forwarded reads of a held
+bank go on. The count of cycle c includes the reports of cycles up to c - 2,
+so an activation report in cycle t that brings the count to RAAMMT holds the
+bank from cycle t + 3, and a management report in cycle t that brings it
+below RAAMMT releases the bank from cycle t + 3. The hold acts at qualify, so
+an entry held in cycle c has no pick event in cycle c + 3.
+
+An entry held by the activation hold is treated as a due-held entry is. It is
+not eligible, it keeps counting its bypasses and its wait (Urgency), a held
+write counts as not pickable in the mode unit and a held read does not count
+as a pending read (Modes), and it counts as held for ``be_set_idle``
+(Back-end interface, Refresh). A held entry that turns urgent stays held
+until the count of its bank falls below RAAMMT. An entry can be held by a
+due refresh and by the activation hold at once.
+
+Activation margin. Activations already under way when the hold acts still
+reach the bank. Let the ACT that brings raa_b to RAAMMT be issued in cycle a
+and reported in cycle t, where t - a is at most ActReportDelay = 4 (Back-end
+interface, Activation reports). Until a management report lowers the count,
+bank b can still take ACTs for the following:
+
+- ACTs issued in cycles a + 1 to t, at most 4, because a subchannel issues at
+  most one ACT per cycle.
+- Commands that hold a back-end credit at the end of cycle t and have not had
+  their ACT, at most ``be_credits`` = 16.
+- Commands selected in cycles t + 1 to t + 4, at most 4. Their entries
+  qualified in cycles up to t + 2, before the hold of cycle t + 3.
+
+That makes 4 + 16 + 4 = 24 activations beyond RAAMMT. Every entry of the
+bank that qualifies from cycle t + 3 until the count falls below RAAMMT is a
+row hit or a forwarded read. A forwarded read sends no command, and a row hit
+needs no ACT when the bank still has the row open that the back end's last
+bank event named. A row hit needs an ACT of its own only when the back end
+has opened another row of the bank, or closed it, after that event. The row
+hits sent after the hold acts therefore add H activations, where H is the
+number of them that the back end performs while another row of the bank is
+open or the bank is closed. H is zero
+when the back end's bank events are current for the bank at the time it
+performs each such row hit.
+
+Program RAAMMT at least 24 + H below the activation limit of the DRAM (its
+own RAAMMT), where H is the bound that your back end gives. The bound on the
+back end's response time in Coherent wait keeps a bank under the requirements'
+saturated case from reaching RAAMMT at all.
 
 Coherent wait
 ~~~~~~~~~~~~~
@@ -718,13 +791,15 @@ following hold in its subchannel:
 - At most Q = 4 coherent requests wait for any one bank.
 - No entry that the request waits for through its line waits on a
   non-modifiable order predecessor of another bank.
-- The refreshes that overlap the wait are either at most one all-bank
-  refresh of the bank's rank, or at most two same-bank refreshes of the
-  bank's set. The first holds when the all-bank refresh period is at least
-  256 + t_RFC cycles, as it is for DDR5 at 360 MHz (about 1,400 cycles). The
-  second holds when the back end starts the third of any three consecutive
-  refreshes of one set at least 256 + t_RFCsb = 303 cycles after the first,
-  so that it never issues three refreshes of a set back to back.
+- The refresh operations that overlap the wait are either one all-bank
+  refresh of the bank's rank and nothing else, or at most two operations of
+  the bank's set, same-bank refreshes and management operations together.
+  This holds when the back end keeps to the spacing of Back-end interface,
+  Management requests.
+- The count of the request's bank stays below RAAMMT through the wait, so the
+  activation hold holds nothing ahead of the request. The back end's response
+  time ensures this in the case below when RAAIMT and RAAMMT keep their reset
+  values (Management requests and the saturated case, below).
 - ``bank_queue_max`` is at most 3, ``wait_limit`` is at least 256 and the QoS
   latency limits are off (all three hold at reset).
 
@@ -739,7 +814,8 @@ t_miss = 16 cycles on a row miss (the busy time of 4 cycles, the row-miss time
 of 8, and 4 cycles from the pick through the command and the bank event until
 the bank counter is clear). An all-bank refresh holds the rank for t_RFC =
 120 cycles, and a same-bank refresh holds the set for t_RFCsb = 47 cycles
-(about 130 ns). A command picked just before a refresh starts when it ends.
+(about 130 ns), as does a management operation of a set (t_RFM = 47). A
+command picked just before a refresh starts when it ends.
 
 Only these entries of bank b can be picked before C:
 
@@ -756,6 +832,8 @@ Only these entries of bank b can be picked before C:
 C and the entries it waits for are marked, so no later request can pin them
 with a forward or hold them with a merge. A due refresh holds none of them,
 and none of the entries above, because each is urgent, coherent or marked.
+The activation hold holds none of them either, because bank b stays below
+RAAMMT.
 
 Non-urgent, unmarked AXI entries never go ahead of C, because the coherent
 tier is above the row-hit and rest tiers and C is eligible whenever its bank
@@ -788,9 +866,9 @@ urgent.
    * - The command in progress on bank b when C is admitted
      - t_miss = 16
      - t_miss = 16
-   * - Refresh
+   * - Refresh and management
      - One refresh, t_RFC = 120
-     - Two refreshes of the set, 2 x t_RFCsb = 94
+     - Two refreshes or management operations of the set, 2 x 47 = 94
    * - The older coherent requests to bank b, each a row miss
      - (Q - 1) x t_miss = 48
      - (Q - 1) x t_miss = 48
@@ -808,23 +886,27 @@ urgent.
 In general the bound is R + (Q + A) x t_miss + 16 - Q + M cycles, with R the
 refresh time that overlaps the wait, A the AXI entries of bank b admitted
 before C and M the marked or urgent entries of other banks picked while C
-waits. R is t_RFC for one all-bank refresh and k x t_RFCsb for k same-bank
-refreshes of the set. With Q = 4, A = 3 and M = 0 the other terms come to
-7 x 16 + 12 = 124 cycles, so R may be at most 256 - 124 = 132 cycles. One
-all-bank refresh (120) fits, and so do two same-bank refreshes (94) but not
-three (141):
+waits. R is the sum of the times of the refresh operations that overlap the
+wait: t_RFC for an all-bank refresh of the rank, t_RFCsb for a same-bank
+refresh of the set and t_RFM for a management operation of the set. With
+Q = 4, A = 3 and M = 0 the other terms come to 7 x 16 + 12 = 124 cycles, so R
+may be at most 256 - 124 = 132 cycles. One all-bank refresh (120) fits, and so
+do two operations of the set (94), but neither an all-bank refresh with a
+management operation (167) nor three operations of the set (141):
 
-=====================================  ==================
-Same-bank refreshes of C's set (k)     Bound, cycles
-=====================================  ==================
-1                                      47 + 124 = 171
-2                                      94 + 124 = 218
-3                                      141 + 124 = 265
-4                                      188 + 124 = 312
-=====================================  ==================
+==============================================  ==================
+Refresh operations in the wait                  Bound, cycles
+==============================================  ==================
+1 operation of the set                          47 + 124 = 171
+2 operations of the set                         94 + 124 = 218
+3 operations of the set                         141 + 124 = 265
+1 all-bank refresh                              120 + 124 = 244
+1 all-bank refresh and 1 management operation   167 + 124 = 291
+==============================================  ==================
 
-A back end that may postpone refreshes must therefore space the refreshes of a
-set it catches up on, as the third condition says. The reset value of
+A back end that postpones refreshes, or that holds a management request while
+it refreshes, must therefore space the operations of a set as Back-end
+interface, Management requests, says. The reset value of
 ``bank_queue_max`` (3) is the largest that meets the target with all-bank
 refresh, because a cap of 4 gives 260 cycles and a cap of 16 gives 452. With
 two same-bank refreshes a cap of 5 gives 250 cycles. You can raise the cap
@@ -835,12 +917,213 @@ non-modifiable order predecessor in another bank adds that bank's service
 time, up to t_miss for each such step, which is why the second condition is
 there.
 
+Management requests and the saturated case. Every command to bank b is at
+worst a row miss, which holds the bank for t_miss = 16 cycles, so the bank
+takes at most one activation per 16 cycles. The coherent reads to other rows
+each open a row, and the AXI row hit picked after one of them opens the AXI
+row again, so at most 88 activations fall into one t_REFI of 1,404 cycles.
+Let the count reach RAAIMT (64 at reset) in report cycle t, so that the set is
+pending from cycle t + 3. At most 7 other sets are taken before it, and the
+back end takes each offer within 8 cycles, so its request is taken within
+8 x (8 + 1) = 72 cycles after that. The back end reports the operation within
+768 cycles of the take (Back-end interface, Management requests). The report
+therefore comes within W = 3 + 72 + 768 = 843 cycles of cycle t, and the bank
+takes at most ceil(843 / 16) = 53 activations in that time. The report
+subtracts RAAIMT, which is more than 53, so the count at which the set next
+turns pending is no higher than the last, and the count never exceeds
+RAAIMT + 53 = 117. That is below RAAMMT (192) whatever the refreshes
+subtract. In general no bank of the saturated case reaches RAAMMT while
+ceil(W / t_miss) is at most RAAIMT and RAAIMT + ceil(W / t_miss) is below
+RAAMMT.
+
 The bound does not hold when more coherent requests wait for one bank. With
 all 16 coherent requests of a subchannel on other rows of one bank, the 15
 ahead of the last one need about 12 cycles of bank time each (busy and
 row-miss time), and together with one all-bank refresh that is 300 cycles, or
 274 with two same-bank refreshes of the set, above the target for any
 scheduler.
+
+Activation tracking
+-------------------
+
+DDR5 protects rows from repeated activation with refresh management. A
+management operation (RFM) refreshes extra rows of a bank set once its banks
+have taken a number of activations, and a directed RFM (DRFM) refreshes the
+neighbours of rows that the controller names. The back end issues the
+activations, so it reports each ACT and each refresh operation to the block
+(Back-end interface, Activation reports). For every bank the block keeps a
+rolling activation count (RAA), asks the back end for a management operation
+of a set once a bank of the set reaches RAAIMT, names the rows of each bank
+that were activated most, and holds the row misses of a bank whose count has
+reached RAAMMT (Scheduling, Activation hold). A bank set is one rank and one
+bank index, with its 8 banks in the 8 bank groups (Address map), so a
+subchannel has 8 sets of 8 banks. The fields are in RH_CTRL, RH_RAA and RH_DEC
+(register map). Both builds have the feature, and it is off after reset.
+
+Counts
+~~~~~~
+
+Counts change only while RH_CTRL.ENABLE is set, and a report of cycle t
+counts only when ENABLE is set in cycle t. The clock edge at which a write
+sets ENABLE (from 0) loads every count with RAAMMT, empties every
+tracker entry, clears every pending adjustment and sets every request state
+to NONE. The block cannot know how many activations the DRAM counted while
+tracking was off or before a reset of the block alone, so it starts from the
+worst case: every set asks for management at once and its banks are held
+until the operations bring the counts down. With the reset values (RAAMMT =
+3 x RAAIMT) each set needs three management operations. ENABLE is protected
+and is set only under QUIESCE with IDLE, and IDLE stays low until every set
+is done (Quiesce and IDLE), so set ENABLE as the last protected write.
+
+A report on ``be_act`` or ``be_ref`` in cycle t is registered at the end of
+cycle t, and the counts of cycle t + 2 include it. With raa_b(c) the count of
+bank b in cycle c, the count changes at every edge by
+
+raa_b(c + 1) = max(0, min(1023, raa_b(c) + act - dec))
+
+where act is 1 when the report of cycle c - 1 is an ACT of bank b, and dec is
+REF_DEC for a RefAllBank report of b's rank or a RefSameBank report of b's
+set, RAAIMT for an accepted RefManage report of b's set, and 0 otherwise (all
+for reports of cycle c - 1). A subchannel takes at most one ACT report and
+one refresh report per cycle, so a bank can gain one and lose one decrement
+in the same edge.
+
+Management requests
+~~~~~~~~~~~~~~~~~~~
+
+A set needs management in cycle c when any of its banks has raa_b(c) at
+least RAAIMT. Each set has a request state, NONE, PENDING or TAKEN, which
+changes at the end of a cycle:
+
+- NONE to PENDING at the end of cycle c when ENABLE is set and the set needs
+  management in cycle c.
+- PENDING to TAKEN at the end of the cycle in which the set's request is
+  offered and ``manage_ready`` is high (the take).
+- TAKEN to NONE at the end of cycle t + 1 for a RefManage report of the set
+  in cycle t. The report is accepted when the set is TAKEN in cycle t + 1.
+
+A set stays PENDING until it is taken, even when refreshes bring its counts
+below RAAIMT first. A set therefore has at most one request taken and not
+yet reported. A RefManage report whose set is not TAKEN in cycle t + 1 is not
+accepted. It changes no count and no tracker state, and it sets
+ERR_STATUS.MANAGE when the subchannel is open in cycle t, that is, when the
+block has seen ``be_idle`` high for it in a cycle after reset and before t
+(Clock and reset). With ENABLE clear no state leaves NONE.
+
+The block offers one request at a time per subchannel, from an offer
+register. The offer register loads at the end of a cycle in which no offer
+is valid or the offer is taken, with the first PENDING set of that cycle in
+round-robin order after the last set taken, leaving out a set taken in that
+cycle. After a take in cycle c the next offer is therefore valid from cycle
+c + 1 when a set other than the one taken is PENDING in cycle c. A set that
+turns PENDING at the end of cycle c while nothing is offered is offered from
+cycle c + 2. An ACT report in cycle t that brings a bank to RAAIMT makes its
+set PENDING from cycle t + 3 and offered from cycle t + 4 at the earliest.
+After reset the last set taken is set 7, so set 0 comes first, and the last
+set taken is kept while ENABLE is clear. ``manage_valid`` and ``manage`` stay unchanged while the offer
+is valid and not taken.
+
+Because the order starts after the last set taken, a set that is PENDING is
+offered after at most 7 takes of other sets, each other set at most once, and
+its offer is valid in the cycle after the last of those takes. With a back
+end that takes each offer within T cycles, a set is taken within
+8 x (T + 1) cycles of turning PENDING.
+
+The request names the set (``manage.rank``, ``manage.bank``) and, for each
+bank group g, an aggressor row ``manage.row[g]`` of bank (rank, g, bank) with
+its valid bit ``manage.row_valid[g]`` (Aggressor rows).
+
+Aggressor rows
+~~~~~~~~~~~~~~
+
+Each bank has a tracker of N = 8 entries (``tracker_entries`` of the
+configuration), each a valid bit, a row and a 10-bit count. Setting ENABLE
+empties every entry. The lowest count of a bank is the lowest count over its
+N entries, 0 when any entry is invalid, and the highest entry is the valid
+entry with the highest count, the lowest index on ties.
+
+Every ACT report of the bank, while ENABLE is set, updates its tracker in
+report order, as follows:
+
+1. A pending adjustment (below) is applied first. The lowest count is
+   subtracted from the count of every valid entry, and then, when the
+   adjustment names a row and a valid entry still holds it, that entry's
+   count is set to 0.
+2. When a valid entry holds the row, its count grows by one, up to 1,023.
+3. Otherwise the entry with the lowest count (an invalid entry counts 0, the
+   lowest index on ties) is replaced by the row, with a count one above the
+   lowest count, up to 1,023.
+
+The tracker state of cycle c (highest entry and lowest count of each bank)
+includes every ACT reported up to cycle c - TrackerDelay, where TrackerDelay
+is 4.
+
+Naming. When the offer register loads set s at the end of cycle c, each bank
+of s names its highest row, with ``row_valid`` set, when all of the following
+hold in cycle c. Otherwise its ``row_valid`` is clear and its row carries
+no meaning.
+
+- RH_CTRL.NAME_ENABLE is set.
+- The bank has a valid entry and no adjustment pending.
+- The highest count less the lowest count is at least ROW_MIN.
+
+Adjustment. When a RefManage report of set s in cycle t is accepted, each
+bank of s gets an adjustment pending, with the row that the bank named in
+the request taken, if it named one. The adjustment is applied by the bank's
+next ACT report, in cycle t or later, before that ACT's own update. The
+adjustment of bank b is pending in cycle c when t + 2 is at most c and bank b
+has no ACT report in cycles t to c - 4, so the bank names no row until its
+adjustment is in the tracker state. A bank with an adjustment pending named
+no row in a later request of its set, so a second accepted report before the
+bank's next ACT leaves the pending adjustment as it is.
+
+Tracker guarantee
+~~~~~~~~~~~~~~~~~
+
+The tracker counts in the manner of space saving: a row that stays in the
+tracker is never undercounted, and a row that has left it was activated no
+more often than the lowest count. Each adjustment takes the lowest count off
+every row. For a bank b and a row r, let
+
+- n_r be the number of ACT reports of row r in bank b since the later of the
+  setting of ENABLE and the last adjustment of b that set an entry of r to 0
+  (the ACT that applies an adjustment counts after it),
+- S_r be the sum of the lowest counts that the adjustments of b applied after
+  that point have subtracted, and
+- est(r) be the count of r's entry when a valid entry of b holds r, and the
+  lowest count of b otherwise.
+
+Then n_r - S_r <= est(r) holds for every row r of every bank after every
+update, as long as no count of the bank has reached 1,023 since ENABLE was
+set. Counts saturate and never wrap. The state after the update of the ACT
+reports up to cycle c is the tracker state of cycle c + 4.
+
+A row is named only as its bank's highest entry, and only when its count
+leads the bank's lowest count by at least ROW_MIN. A bank that names no row
+for that reason has n_r - S_r at most the lowest count plus ROW_MIN - 1 for
+every row. The counts of the examples below stay small, because each
+management operation takes the lowest count off:
+
+- One row hammered (single-sided). The row leads by ROW_MIN after ROW_MIN
+  activations and is named in every request.
+- Two rows hammered in turn (double-sided). Each request names the one
+  leading, whose count is then set to 0, so the two are named in turn.
+- Nine, or sixteen, rows activated in a fixed cycle. Every ACT misses and
+  replaces the entry with the lowest count, the counts of the bank stay
+  within 1 of each other and no row leads by ROW_MIN, so the bank gets plain
+  RFMs. Every n_r - S_r stays at most the lowest count plus 1.
+
+The tracker does not guarantee the following:
+
+- That every row activated often is ever named. A bank that spreads its
+  activations evenly over more rows than it has entries never names a row
+  and gets plain RFMs, which is the intended outcome.
+- That a named row was activated ROW_MIN times more than any other. A count
+  can overstate its row by the lowest count at which the row entered.
+- Anything for a bank once one of its counts has reached 1,023. Counts stay
+  small while the bank's set gets management operations. A set whose counts
+  refreshes keep below RAAIMT gets none, and then its tracker counts grow
+  until ENABLE is set again (a single row saturates after 1,023 activations).
 
 Back-end interface
 ------------------
@@ -884,14 +1167,14 @@ kept high while no refresh of the set can start holds the set's work for
 nothing, for up to HOLD_LIMIT cycles after each rise of the level
 (Scheduling, Due refreshes, Hold limit). Drive the level by these rules:
 
-- Raise it for a set only while you owe the set a same-bank refresh and would
-  start one as soon as the set reads idle on ``be_set_idle`` and its banks have
-  finished their commands.
-- Keep it low while the set is in refresh, and while a refresh of the set would
-  break the spacing that the coherent wait bound asks for: the first and third
-  of any three consecutive refreshes of a set start at least 303 cycles apart
-  (Scheduling, Coherent wait). A set that has not been refreshed meets the
-  spacing. A back end that owes a set several refreshes therefore lowers the
+- Raise it for a set only while you owe the set a same-bank refresh, or hold
+  a management request of the set that you have taken, and would start the
+  operation as soon as the set reads idle on ``be_set_idle`` and its banks
+  have finished their commands.
+- Keep it low while the set is in refresh or management, and while an
+  operation of the set would break the spacing that the coherent wait bound
+  asks for (Management requests, below). A set that has not been refreshed
+  meets the spacing. A back end that owes a set several refreshes therefore lowers the
   level as a refresh starts and raises it again when it could start the next,
   and where that leaves a gap the set's work runs in it.
 - If no refresh of the set has started by cycle R + L - 1, where the level
@@ -909,7 +1192,7 @@ nothing, for up to HOLD_LIMIT cycles after each rise of the level
 ``be_set_idle`` tells the back end which sets it can refresh without delaying
 the block. It is high for a set while no request to the set is being looked up
 and no entry of the set could still be picked, apart from entries held by a
-due refresh. Exactly, ``be_set_idle`` of set s is high in cycle t when both of
+due refresh or by the activation hold. Exactly, ``be_set_idle`` of set s is high in cycle t when both of
 the following hold:
 
 - No request to set s is looked up in cycle t or t - 1, that is, no admit event
@@ -917,8 +1200,9 @@ the following hold:
   count here.
 - No entry of set s counts in cycle t - 1. An entry counts in every cycle from
   its allocation (the cycle of its admit event) to its select cycle (the cycle
-  before its pick event), unless it is held by a due refresh in that cycle and
-  in the two cycles before it, or it is a forwarded read. Cycles before the
+  before its pick event), unless it is held, by a due refresh or by the
+  activation hold, in that cycle and in each of the two cycles before it, or
+  it is a forwarded read. Cycles before the
   allocation count as not held.
 
 It follows that ``be_set_idle`` is low in the cycle of a lookup to the set and
@@ -928,8 +1212,8 @@ from two cycles before a command to the set is on ``be_cmd`` through the
 cycle of that command. Without further lookups, a set whose remaining entries
 are all held reads idle from the third cycle after the last of them became
 held or from the cycle after the last command of its other entries, whichever
-is later. With REFRESH_AWARE clear nothing is held, so ``be_set_idle`` is high
-only while the block has nothing at all to send to the set. It is a hint. The
+is later. With REFRESH_AWARE and RH_CTRL.ENABLE clear nothing is held, so
+``be_set_idle`` is high only while the block has nothing at all to send to the set. It is a hint. The
 block does not depend on the back end's use of it, and the allowance above
 applies whenever a refresh starts.
 
@@ -953,6 +1237,79 @@ the block holds the set's work for the first HOLD_LIMIT cycles of the level
 and not after them (Scheduling, Due refreshes, Hold limit). Held entries also
 keep counting toward ``wait_limit`` (Scheduling, Urgency), turn urgent and are
 picked in either mode.
+
+Activation reports. The back end reports every ACT that it issues with
+``be_act_valid`` and ``be_act`` (rank, bank group, bank and row), at most one
+per subchannel per cycle, in the cycle of the ACT or at most ActReportDelay
+= 4 cycles after it. A subchannel issues at most one ACT per cycle at 5,760
+MT/s, so one report per cycle suffices. The activation margin (Scheduling,
+Activation hold) counts on two more rules. The back end issues at most one
+ACT for each command of the block and none of its own, and it keeps a
+command's credit until it has issued the command's ACT, or has performed the
+command without one. A back end that returns credits earlier, or activates a
+bank for other reasons, adds those activations to the margin.
+
+Refresh reports. The back end reports every refresh operation it performs,
+one report per operation on ``be_ref_valid`` and ``be_ref``, at most one per
+subchannel per cycle:
+
+===========  ==========================================  ===================
+Kind         Operation                                   Fields used
+===========  ==========================================  ===================
+RefAllBank   All-bank refresh of a rank                  rank (bank ignored)
+RefSameBank  Same-bank refresh of a set                  rank, bank
+RefManage    Management operation of a set, for the      rank, bank
+             request that the back end took
+===========  ==========================================  ===================
+
+A report comes in the cycle in which its operation starts or later, and no
+later than the last cycle of the operation's refresh level. While it
+performs a management operation of a set, the back end raises
+``be_set_refresh_busy`` of the set, as for a same-bank refresh, and the
+allowance of four cycles above applies. The levels steer scheduling and the
+reports drive only the counts, because a level cannot tell a refresh from a
+management operation.
+
+Management requests. The block offers a request with ``manage_valid`` and
+``manage`` and keeps both unchanged until the back end takes it, with
+``manage_ready`` high in a cycle in which ``manage_valid`` is high. The back
+end may hold ``manage_ready`` high while nothing is offered. For each request
+it takes, it performs one management operation of the set, an RFM when no
+``row_valid`` bit is set and a DRFM of the named rows otherwise, and reports
+it with RefManage. The back end must keep to the following, which the
+activation hold and the coherent wait bound count on (Scheduling, Coherent
+wait):
+
+- It takes a request first offered in cycle o in cycle o + 8 at the latest.
+- It reports the operation of a request taken in cycle k in cycle k + 768
+  at the latest.
+- The refresh operations of one set are spaced so that no coherent wait
+  meets more than the refresh allowance. The all-bank refresh period of a
+  rank is at least 256 + t_RFC cycles. No same-bank refresh or management
+  operation of a set starts within 256 cycles after the end of an all-bank
+  refresh of its rank, and no all-bank refresh of a rank starts within 256
+  cycles after the end of a same-bank refresh or management operation of one
+  of its sets. The third of any three consecutive same-bank refreshes and
+  management operations of one set starts at least 256 cycles after the
+  first ends, which is 303 cycles after the first starts with the test plan's
+  timing.
+
+The spacing can delay a management operation by up to 256 + t_RFM + t_RFC
++ 256 = 679 cycles around an all-bank refresh, which fits in the 768 cycles
+together with the operation itself (47). A DDR5 back end may also postpone
+an all-bank refresh to make room.
+
+Reports and requests across a reset. A reset of the block alone clears every
+count and request state and clears ENABLE, while the back end and the DRAM
+keep theirs. The block ignores every report on ``be_act`` and ``be_ref`` of a
+subchannel until the subchannel opens (Clock and reset), so a RefManage report
+of a request taken before the reset raises no error then. The back end must
+perform and report, or drop, every management request it took before it
+raises ``be_idle``, as it does for commands. A RefManage report after the
+subchannel opens that finds no request taken sets ERR_STATUS.MANAGE.
+``manage_valid`` is low in reset and while ENABLE is clear. Counting starts
+when firmware sets ENABLE, at RAAMMT (Activation tracking, Counts), so set it
+in the first quiesce after reset, before the masters send traffic.
 
 Coherent port
 -------------
@@ -1054,8 +1411,10 @@ Quiesce and IDLE
 
 Firmware sets CTRL.QUIESCE, polls STATUS.IDLE, rewrites the protected registers
 and clears QUIESCE. IDLE is high when no AXI transaction or coherent request is
-outstanding, both pools, forward buffers and the ROB are empty, and the block
-holds all 32 coherent credits (always true in the min build). A write to a
+outstanding, both pools, forward buffers and the ROB are empty, the block
+holds all 32 coherent credits (always true in the min build), and the
+request state of every bank set of both subchannels is NONE (Activation
+tracking, Management requests). A write to a
 protected register outside QUIESCE with IDLE, or with an illegal value, is
 refused with PSLVERR, changes nothing and sets a sticky error bit.
 
@@ -1064,6 +1423,16 @@ while some port holds an accepted write whose W data is incomplete (AXI
 ports). IDLE
 therefore stays low until that data has arrived and every request has
 completed.
+
+A management request that is pending or taken keeps IDLE low until the back
+end has performed and reported it, so no request is offered or outstanding
+when you change the tracking fields. Setting RH_CTRL.ENABLE makes every set
+PENDING (Activation tracking, Counts), and lowering RAAIMT can make sets
+PENDING. IDLE is then low from the second cycle after the edge at which the
+write takes effect, so the next APB transfer already sees it low, and it
+rises again once the back end has performed the requests. Write RH_CTRL last, or poll
+IDLE again before the next protected write. Clearing ENABLE stops new
+requests only, and none is pending then.
 
 Performance targets
 -------------------

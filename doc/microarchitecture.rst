@@ -30,8 +30,12 @@ lmf_bank_track     2           Open rows, bank ready counters, per-bank counts,
                                registered refresh levels, admitted-while-due bits
 lmf_sched          2           Entry payload, age matrix, qualify, tier and select
                                stages, modes, starvation and wait counters, due
-                               holds, set idle, back-end and forward credits,
+                               and activation holds, set idle, back-end and forward credits,
                                dispatch register
+lmf_rh_track       2           Rolling activation counts, management request
+                               states and offer register, aggressor trackers,
+                               activation hold per bank (one per subchannel,
+                               beside lmf_subch)
 lmf_rob            1           Read order rings, ROB banks, forward buffers,
                                release to the ports and the coherent port
 lmf_coh_port       1           Coherent credits, quiesce handshake, queues toward
@@ -675,6 +679,123 @@ ROB line rule
   cap write reaches the flops one cycle later. The fields are protected and
   change only while the block is quiesced and idle, so no request sees the
   delay.
+
+Activation tracking
+  ``lmf_top`` places one ``lmf_rh_track`` per subchannel beside
+  ``lmf_subch``. It takes the subchannel's ``be_act`` and ``be_ref`` ports,
+  drives its ``manage`` port, and gets the tracking fields (``rh_regs_t``)
+  from the CSR and the subchannel's open flag (``be_open``) from
+  ``lmf_top``. Its outputs are ``bank_hold`` (64 bits, registered) into
+  ``lmf_subch``, and ``idle``, ``request_taken``, ``held_any`` and
+  ``manage_error`` into ``lmf_csr``. STATUS.IDLE also needs ``idle`` of both
+  units, and RH_REQUESTS and RH_HOLD count ``request_taken`` pulses and
+  ``held_any`` cycles. ``lmf_top``
+  and ``lmf_top_min`` take ``be_act_t``, ``be_ref_t`` and ``manage_req_t`` as
+  type parameters like the other port structs.
+
+  Both reports are registered at the port, with no logic in front. In the
+  next cycle (t + 1 for a report of cycle t) the unit applies them. Each of
+  the 64 counts has its own saturating adder, which adds one for an ACT of
+  its bank and subtracts the decrement of a refresh report that covers it,
+  and loads the result at the edge that ends t + 1, so the counts of t + 2
+  include the report. The same edge moves a TAKEN set to NONE for an accepted
+  RefManage report, sets the adjustment flags of its 8 banks, and registers
+  ``manage_error`` for a report that is not accepted and came while
+  ``be_open`` was high. The error pulse is the only effect of a report
+  before the subchannel opens, because ENABLE is clear then. While ENABLE is
+  clear every count is loaded with RAAMMT at every edge, the pipeline is
+  emptied and the written and adjustment flags are cleared, so the first
+  cycle with ENABLE set starts from the state that the interface
+  specification gives. The round-robin pointer resets to set 7 and keeps its
+  value while ENABLE is clear.
+
+  ``bank_hold[b]`` is loaded at every edge with ENABLE AND (count >=
+  RAAMMT), so it holds the compare of cycle c - 1 in cycle c, as the
+  interface specification defines the hold. The compare is flop to flop.
+  ``held_any`` is the OR of ``bank_hold``.
+
+Management requests
+  Each set has two bits of request state in flops. A set moves from NONE to
+  PENDING at the edge that ends a cycle in which ENABLE is set and the OR of
+  its 8 banks' compares against RAAIMT is high. The compares come from the
+  count flops, so the state is one edge behind the counts.
+
+  The offer register holds the set, the 8 rows and the 8 row-valid bits,
+  and ``manage_valid``. At the edge that ends a cycle in which it holds no
+  valid offer, or the offer is taken, it loads the first PENDING set after
+  the pointer, in a round robin of 8, with the set taken in that cycle left
+  out. A take moves the pointer to the taken set, moves the set to TAKEN and
+  pulses ``request_taken``. The load names the rows of the chosen set from
+  the tracker flops of its 8 banks in the same cycle: an 8-to-1 select of
+  each bank group's highest row and count, lowest count and flags by the
+  chosen set, then a 10-bit subtract and compare against ROW_MIN. The select
+  depends on the round-robin result, which makes this the unit's longest
+  path, and it ends in the offer register. At the take, each bank of the
+  set copies its named row and row-valid bit into per-bank flops, which the
+  adjustment later uses. ``idle`` is high while every set is NONE. It comes
+  from the state flops, so a write that makes sets PENDING lowers it from the
+  second cycle after the write, in time for the next APB transfer.
+
+Aggressor tracker
+  The trackers of a subchannel are 64 words, one per bank, in one
+  ``lmf_ram_1r1w``. A word holds 8 entries of 29 bits (valid, row 18 bits,
+  count 10 bits) and the lowest count with its index (13 bits), 245 bits
+  padded to 256, so the RAM maps to four 64 x 64 register-file macros. Per bank the unit keeps in flops a written bit (the
+  word has been written since ENABLE was set, so an unwritten word reads as
+  empty whatever the RAM holds), the highest entry's row, count and valid
+  bit, the lowest count, the adjustment flag with its named row and flag,
+  and the named row and flag of the request taken.
+
+  An ACT report of cycle t goes through three stages, one cycle each:
+
+  ============  ========  =====================================================
+  Stage         Cycle     Work
+  ============  ========  =====================================================
+  Read          t + 1     RAM read address from the registered report
+  Compute       t + 2     Word from the RAM or forwarded. If the bank's
+                          adjustment flag is set, subtract the word's lowest
+                          count and clear the named entry, and clear the
+                          flag. Match the row, increment the hit or replace
+                          the lowest entry, and register the new word
+  Write-back    t + 3     Highest entry and lowest count of the new word. At
+                          the edge that ends t + 3 the word is written to the
+                          RAM and the bank's flops are loaded
+  ============  ========  =====================================================
+
+  The tracker state of cycle t + 4 therefore includes the report, which is
+  TrackerDelay = 4. The unit keeps a second pending bit per bank for
+  naming, set with the adjustment flag and cleared at the write-back edge of
+  the ACT that applied it, so that a bank names no row while its adjusted
+  word has not yet reached the highest and lowest flops.
+
+  An ACT of the same bank reported one or two cycles later reads a stale
+  word. One cycle later, its compute stage takes the earlier ACT's new word
+  from the write-back stage register. Two cycles later, its read comes at the
+  edge at which the earlier word is written, so its compute stage takes a
+  copy of the last word written. The newest of the two sources wins over the
+  RAM output, so the updates run as if one at a time in report order, and
+  the RAM is never relied on to return data written at the edge of the read.
+  A word whose written bit is clear enters the compute stage as all invalid.
+
+  The adjustment flag of a bank is set at the edge that ends t + 1 for an
+  accepted RefManage report of cycle t, in time for the compute stage of an
+  ACT reported in cycle t, the first ACT that must apply it. The adjustment
+  uses the bank's named row and flag, loaded at the take, and clears the
+  flag. A take does not load them for a bank whose adjustment is still
+  pending, because such a bank names no row, so the pending adjustment keeps
+  the row of the take before it.
+
+Activation hold
+  The scheduler takes ``bank_hold`` and forms, at qualify, ``act_held`` per
+  entry from its registered bank index: the bank's hold bit AND NOT the
+  entry's row-hit bit AND NOT forwarded. The row-hit bit is the one that the
+  row-hit tier uses. ``act_held`` joins ``due_held`` wherever the latter
+  acts: it leaves the entry out of the qualify vector, ``eligible`` and the
+  pickable terms of the mode unit, the wait counter counts the eligibility
+  without both holds and the mode, and the set-idle history records the OR
+  of the two holds. It is not masked by urgency, the coherent class or the
+  mark. The 64-to-1 select of ``bank_hold`` by the entry's bank comes from
+  flops on both sides.
 
 Opening after reset
   ``lmf_top`` keeps every port closed, ignores back-end returns and credit

@@ -5,8 +5,8 @@ You program the block through its APB4 slave, which runs on ``clk``. Every
 register is 32 bits wide and sits at a word-aligned byte offset in a 12-bit
 address space. The registers fall into four groups: identification, control
 and status, error reporting, and the protected fields that set the address
-map, admission limits, scheduler thresholds, port QoS levels and the QoS
-regulators. Software can use the C header ``include/lmf_regs.h``, which gives
+map, admission limits, scheduler thresholds, port QoS levels, the QoS
+regulators and activation tracking. Software can use the C header ``include/lmf_regs.h``, which gives
 every offset as ``LMF_<REG>_OFFSET`` and every field as
 ``LMF_<REG>_<FIELD>_SHIFT`` and ``LMF_<REG>_<FIELD>_MASK`` (the mask is in
 place, not shifted down).
@@ -48,7 +48,7 @@ default build first and the min build second.
 Offset       Name                Access  Reset                  Contents
 ===========  ==================  ======  =====================  ===============================
 0x000        ID                  RO      0x4C4D4645             Fixed identification value
-0x004        VERSION             RO      0x00020001             Register map version
+0x004        VERSION             RO      0x00020002             Register map version
 0x008        BUILD               RO      0x7 / 0x0              Options present in this build
 0x010        CTRL                RW      0x0                    QUIESCE
 0x014        STATUS              RO      inputs                 IDLE, mode per subchannel
@@ -87,13 +87,19 @@ Offset       Name                Access  Reset                  Contents
 0x18C        QOS_TICK            P       0x0000000F             Latency timer prescale
 0x190        QOS_LATENCY         P       0x0                    Latency limit per class
 0x194-0x1BC  QOS_RSVD            RO      0x0                    Reserved
+0x1C0        RH_CTRL             P       0x0                    Tracking and naming enables
+0x1C4        RH_RAA              P       0x00C00040             RAAIMT and RAAMMT
+0x1C8        RH_DEC              P       0x00040020             Refresh decrement and naming
+                                                                lead
+0x1CC        RH_REQUESTS         RO      0x0                    Management requests taken
+0x1D0        RH_HOLD             RO      0x0                    Cycles with a bank held
 ===========  ==================  ======  =====================  ===============================
 
 Identification and control
 --------------------------
 
 ID always reads 0x4C4D4645. VERSION holds the major number of the register map
-in bits 31:16 (2) and the minor number in bits 15:0 (1).
+in bits 31:16 (2) and the minor number in bits 15:0 (2).
 
 =========  =====  =========  =======================================================
 Register   Bits   Field      Meaning
@@ -230,6 +236,54 @@ The QoS registers can be written and read back in a build without QoS
 (BUILD.QOS low), where they have no effect. The words from 0x194 to 0x1BC are
 reserved. They read as zero and ignore writes without an error.
 
+Activation tracking
+-------------------
+
+These registers control the row-hammer activation tracking of the interface
+specification (Activation tracking). Both builds have it. The counts, the
+request states and the trackers are per subchannel, and the fields apply to
+both subchannels.
+
+============  =====  ===========  ===================================================
+Register      Bits   Field        Meaning
+============  =====  ===========  ===================================================
+RH_CTRL       0      ENABLE       Count activations, send management requests and
+                                  hold banks at RAAMMT. Setting it starts every
+                                  count at RAAMMT
+RH_CTRL       1      NAME_ENABLE  Name aggressor rows in management requests
+RH_RAA        9:0    RAAIMT       Count at which a bank's set needs management, and
+                                  the decrement of one management operation
+RH_RAA        25:16  RAAMMT       Count at which a bank's row misses are held
+RH_DEC        9:0    REF_DEC      Decrement of an all-bank or same-bank refresh
+                                  that covers the bank
+RH_DEC        25:16  ROW_MIN      Lead over the bank's lowest tracker count that a
+                                  row needs to be named
+RH_REQUESTS   15:0   SUBCH0       Management requests taken in subchannel 0
+RH_REQUESTS   31:16  SUBCH1       Management requests taken in subchannel 1
+RH_HOLD       15:0   SUBCH0       Cycles in which any bank of subchannel 0 was held
+RH_HOLD       31:16  SUBCH1       Cycles in which any bank of subchannel 1 was held
+============  =====  ===========  ===================================================
+
+RH_REQUESTS counts one per take (``manage_valid`` and ``manage_ready`` high in
+one cycle), and RH_HOLD counts every cycle in which the activation hold holds
+any bank of the subchannel, whether or not an entry of that bank waits. Both
+counters stop at 0xFFFF and clear only at reset, so read them twice and
+take the difference to measure an interval.
+
+Program RAAIMT and RAAMMT from the DRAM's own thresholds. RAAMMT must sit
+below the DRAM's limit by the activation margin of the interface
+specification (Scheduling, Activation hold), 24 activations plus what your
+back end adds. REF_DEC is the amount by which one refresh of the bank lowers
+the DRAM's own count. A REF_DEC at least as large as the activations that a
+bank takes per refresh interval keeps the count below RAAIMT, so the set gets
+no management operations and its tracker is not adjusted.
+
+With ENABLE clear, activation and refresh reports change nothing, no request
+is offered and no bank is held. Write the thresholds before ENABLE: setting
+ENABLE, or lowering RAAIMT below a count, makes sets PENDING, which keeps
+STATUS.IDLE low until the back end has performed the requests (interface
+specification, Quiesce and IDLE).
+
 Reprogramming the block
 -----------------------
 
@@ -304,11 +358,15 @@ ADM_BANK_QUEUE         MAX is at least 1
 SCH_WATERMARK          WRITE_LOW is below WRITE_HIGH
 SCH_TIMEOUT            MODE_TIMEOUT and WAIT_LIMIT are at least 1
 SCH_BANK               BANK_GAP and STARVE_THRESHOLD are at least 1
+RH_RAA                 RAAIMT is at least 1
+RH_RAA                 RAAMMT is at least RAAIMT
 =====================  ==========================================================
 
 All other protected fields accept any value, including zero: the hash masks,
-the port weights, MIN_BATCH, REFRESH_AWARE, HOLD_LIMIT, QOS_RT_LEVEL and the
-QoS regulator fields. A HOLD_LIMIT of zero holds no set.
+the port weights, MIN_BATCH, REFRESH_AWARE, HOLD_LIMIT, QOS_RT_LEVEL, the
+QoS regulator fields, RH_CTRL, REF_DEC and ROW_MIN. A HOLD_LIMIT of zero
+holds no set, and a ROW_MIN of zero lets a bank name its highest row whenever
+it has a valid entry.
 
 The coherent reserve covers the 16 credits that the home node holds per
 subchannel, and the 48 AXI lines of a ROB half are what is left once 16 lines
@@ -342,6 +400,8 @@ Bit   Name        Set by
 5     COH_DECODE  A coherent request beyond the programmed capacity
 6     REFUSED     A refused write to a protected register
 7     UNMAPPED    An APB access to an offset that the map does not list
+8     MANAGE      A RefManage report on ``be_ref`` for a set that has no
+                  management request taken, once the subchannel is open
 ====  ==========  ========================================================
 
 The ``irq`` output is a level. It is high while any ERR_STATUS bit is set
@@ -353,8 +413,8 @@ that sets a bit while ERR_STATUS is all zero is captured, counting bits cleared
 in the same cycle as clear. The capture is then held until you have cleared
 every ERR_STATUS bit. When several errors arrive in the same cycle, the one
 captured is the first in this order: AXI port 0, 1 and 2, the back-end return
-of subchannel 0 and 1, the coherent credit error, the coherent capacity error,
-and the APB access.
+of subchannel 0 and 1, the management report of subchannel 0 and 1, the
+coherent credit error, the coherent capacity error, and the APB access.
 
 ERR_INFO.OVERFLOW shows that at least one error was not captured. It is set
 with the capture when further errors arrive in the capture cycle, and it is set
@@ -366,14 +426,15 @@ which loads it anew.
 Register     Bits   Field     Meaning
 ===========  =====  ========  ===================================================
 ERR_INFO     2:0    SOURCE    Where the error came from (table below)
-ERR_INFO     10:8   KIND      ERR_STATUS bit number of the error
+ERR_INFO     11:8   KIND      ERR_STATUS bit number of the error
 ERR_INFO     16     OVERFLOW  At least one error was lost while this one was held
 ERR_ADDR_LO  31:0   ADDR      Address bits 31:0
 ERR_ADDR_HI  7:0    ADDR      Address bits 39:32
 ===========  =====  ========  ===================================================
 
-Every error kind captures the address of the request that caused it. A line
-address is given as a byte address with bits 5:0 zero.
+Every error kind but MANAGE captures the address of the request that caused
+it. A line address is given as a byte address with bits 5:0 zero. A
+management report has no address, and SOURCE tells its subchannel.
 
 ======  =============  ==========  ==============================================
 SOURCE  Origin         Kind        Captured address
@@ -391,4 +452,7 @@ SOURCE  Origin         Kind        Captured address
                                    error
 5       APB            REFUSED,    PADDR of the transfer
                        UNMAPPED
+6, 7    Back end,      MANAGE      None, ERR_ADDR_LO and ERR_ADDR_HI read zero
+        subchannel
+        0 or 1
 ======  =============  ==========  ==============================================
