@@ -732,7 +732,7 @@ has reached RAAMMT (Activation tracking, Counts). With raa_b(c) the count of
 bank b in cycle c, an entry of bank b is held by the activation hold in cycle
 c when all of the following hold:
 
-- ENABLE is set in cycle c - 1 and raa_b(c - 1) is at least RAAMMT.
+- ENABLE is set in cycle c - 2 and raa_b(c - 2) is at least RAAMMT.
 - The entry is not a row hit (its row is not the open row of its bank, as for
   the row-hit tier) and not a forwarded read.
 
@@ -740,8 +740,8 @@ Urgent entries, coherent requests and marked entries are held too, because
 RAAMMT stands for a limit of the DRAM. Row hits and forwarded reads of a held
 bank go on. The count of cycle c includes the reports of cycles up to c - 2,
 so an activation report in cycle t that brings the count to RAAMMT holds the
-bank from cycle t + 3, and a management report in cycle t that brings it
-below RAAMMT releases the bank from cycle t + 3. The hold acts at qualify, so
+bank from cycle t + 4, and a management report in cycle t that brings it
+below RAAMMT releases the bank from cycle t + 4. The hold acts at qualify, so
 an entry held in cycle c has no pick event in cycle c + 3.
 
 An entry held by the activation hold is treated as a due-held entry is. It is
@@ -762,11 +762,11 @@ bank b can still take ACTs for the following:
   most one ACT per cycle.
 - Commands that hold a back-end credit at the end of cycle t and have not had
   their ACT, at most ``be_credits`` = 16.
-- Commands selected in cycles t + 1 to t + 4, at most 4. Their entries
-  qualified in cycles up to t + 2, before the hold of cycle t + 3.
+- Commands selected in cycles t + 1 to t + 5, at most 5. Their entries
+  qualified in cycles up to t + 3, before the hold of cycle t + 4.
 
-That makes 4 + 16 + 4 = 24 activations beyond RAAMMT. Every entry of the
-bank that qualifies from cycle t + 3 until the count falls below RAAMMT is a
+That makes 4 + 16 + 5 = 25 activations beyond RAAMMT. Every entry of the
+bank that qualifies from cycle t + 4 until the count falls below RAAMMT is a
 row hit or a forwarded read. A forwarded read sends no command, and a row hit
 needs no ACT when the bank still has the row open that the back end's last
 bank event named. A row hit needs an ACT of its own only when the back end
@@ -777,7 +777,7 @@ open or the bank is closed. H is zero
 when the back end's bank events are current for the bank at the time it
 performs each such row hit.
 
-Program RAAMMT at least 24 + H below the activation limit of the DRAM (its
+Program RAAMMT at least 25 + H below the activation limit of the DRAM (its
 own RAAMMT), where H is the bound that your back end gives. The bound on the
 back end's response time in Coherent wait keeps a bank under the requirements'
 saturated case from reaching RAAMMT at all.

@@ -786,16 +786,17 @@ Aggressor tracker
   the row of the take before it.
 
 Activation hold
-  The scheduler takes ``bank_hold`` and forms, at qualify, ``act_held`` per
-  entry from its registered bank index: the bank's hold bit AND NOT the
-  entry's row-hit bit AND NOT forwarded. The row-hit bit is the one that the
+  The scheduler registers ``bank_hold`` once more per pool entry
+  (``lmf_sched_hold``), so that qualify reads one flop per entry and no 64-to-1
+  select lands on the path into the mode unit's count of pickable writes. At
+  qualify it forms ``act_held`` per entry: the entry's registered hold bit AND
+  NOT the entry's row-hit bit AND NOT forwarded. The row-hit bit is the one that the
   row-hit tier uses. ``act_held`` joins ``due_held`` wherever the latter
   acts: it leaves the entry out of the qualify vector, ``eligible`` and the
   pickable terms of the mode unit, the wait counter counts the eligibility
   without both holds and the mode, and the set-idle history records the OR
   of the two holds. It is not masked by urgency, the coherent class or the
-  mark. The 64-to-1 select of ``bank_hold`` by the entry's bank comes from
-  flops on both sides.
+  mark.
 
 Opening after reset
   ``lmf_top`` keeps every port closed, ignores back-end returns and credit

@@ -272,7 +272,7 @@ take the difference to measure an interval.
 
 Program RAAIMT and RAAMMT from the DRAM's own thresholds. RAAMMT must sit
 below the DRAM's limit by the activation margin of the interface
-specification (Scheduling, Activation hold), 24 activations plus what your
+specification (Scheduling, Activation hold), 25 activations plus what your
 back end adds. REF_DEC is the amount by which one refresh of the bank lowers
 the DRAM's own count. A REF_DEC at least as large as the activations that a
 bank takes per refresh interval keeps the count below RAAIMT, so the set gets
