@@ -12,8 +12,6 @@ enum { RH_REF_ALL_BANK, RH_REF_SAME_BANK, RH_REF_MANAGE };
 // A report in cycle t is registered at the end of t: the counts of t + 2 include it, and a
 // management report is judged against the request state of t + 1
 #define RH_TRACKER_DELAY 4
-#define RH_TAKE_LAG 1
-#define RH_ERR_LAG 1
 #define RH_QUIET_CYCLES 6
 
 static const struct rh_regs rh_regs_reset = {0, 0, 64, 192, 32, 4};
@@ -216,10 +214,8 @@ static void tracker_act(struct rh_subch *rh, int bank_index, uint32_t row) {
   for (int i = 0; i < LMF_TRACK_ENTRIES; i++) {
     struct rh_entry *entry = &bank->entry[i];
     if (entry->valid && entry->row == row) {
-      if (entry->count == LMF_TRACK_MAX)
-        bank->saturated = 1;
-      else
-        entry->count++;
+      if (entry->count < LMF_TRACK_MAX) entry->count++;
+      if (entry->count == LMF_TRACK_MAX) bank->saturated = 1;
       return;
     }
   }
@@ -229,8 +225,8 @@ static void tracker_act(struct rh_subch *rh, int bank_index, uint32_t row) {
   if (bank->entry[index].valid) row_leaves(rh, bank_index, bank->entry[index].row);
   bank->entry[index].valid = 1;
   bank->entry[index].row = row;
-  if (lowest == LMF_TRACK_MAX) bank->saturated = 1;
   bank->entry[index].count = lowest == LMF_TRACK_MAX ? LMF_TRACK_MAX : lowest + 1;
+  if (bank->entry[index].count == LMF_TRACK_MAX) bank->saturated = 1;
   row_enters(bank, record);
 }
 
@@ -505,7 +501,13 @@ static int step(int subch_index, uint64_t cycle) {
       }
     } else {
       lmf_state.count.rh_stray++;
-      if (rh->staged_ref_open) err_pulse(cycle + 1);
+      if (rh->staged_ref_open) err_pulse(cycle);
+      if (!lmf_state.quiet && lmf_state.count.rh_stray <= LMF_PRINT_LIMIT)
+        fprintf(stderr,
+                "lmf_model: cycle %llu %s: management report of set %d without a request "
+                "taken, %s\n",
+                (unsigned long long)(cycle - 1), where_rh(subch_index), set,
+                rh->staged_ref_open ? "ERR_STATUS.MANAGE expected" : "ignored before the open");
     }
   }
 
@@ -659,12 +661,19 @@ void lmf_model_set_rh(int enable, int name_enable, int raaimt, int raammt, int r
 // ---------------------------------------------------------------------------
 // Ports
 
+// A subchannel is open in a cycle once the block has seen be_idle high for it in an earlier
+// cycle after reset
+static int subch_open(int subch_index, uint64_t cycle) {
+  const struct subch_state *subch = &lmf_state.subch[subch_index];
+  return !subch->closed && subch->be_open_cycle < cycle;
+}
+
 int lmf_model_rh_act(int subch_index, int rank, int bank_group, int bank, int row,
                      int64_t cycle) {
   int errors = lmf_advance(cycle);
   struct rh_subch *rh = &lmf_state.rh[subch_index & 1];
   subch_index &= 1;
-  if (lmf_state.subch[subch_index].closed) return errors;
+  if (!subch_open(subch_index, (uint64_t)cycle)) return errors;
   if (rh->act_valid)
     errors += lmf_fail(cycle, where_rh(subch_index), "second activation report in one cycle");
   rh->act_valid = 1;
@@ -679,8 +688,12 @@ int lmf_model_rh_ref(int subch_index, int kind, int rank, int bank, int64_t cycl
   subch_index &= 1;
   if (rh->ref_valid)
     errors += lmf_fail(cycle, where_rh(subch_index), "second refresh report in one cycle");
+  if (!subch_open(subch_index, (uint64_t)cycle)) {
+    lmf_state.count.rh_ignored++;
+    return errors;
+  }
   rh->ref_valid = 1;
-  rh->ref_open = !lmf_state.subch[subch_index].closed;
+  rh->ref_open = 1;
   rh->ref_kind = kind & 3;
   rh->ref_rank = rank & 1;
   rh->ref_set = ((rank & 1) << 2) | (bank & 3);
@@ -710,8 +723,10 @@ int lmf_model_rh_manage(int subch_index, int rank, int bank, int row_valid, cons
   return errors;
 }
 
-// A read returns the counter as the edge before its cycle left it. request_taken pulses in
-// the cycle after the handshake, held_any in the held cycle itself.
+// A read returns the counts of the cycles before its own. The specification does not say
+// whether a counter takes its cycle at the edge that ends it or one edge later, so a read
+// may lag by one cycle. RH_HOLD counts the cycles held by the hold of the specification,
+// which takes the count two cycles back, one more than the bank_hold kept here.
 static uint64_t counter_at(const uint64_t *ring, uint64_t cycle, int lag) {
   uint64_t value;
   if (cycle < (uint64_t)lag + 1) return 0;
@@ -719,41 +734,67 @@ static uint64_t counter_at(const uint64_t *ring, uint64_t cycle, int lag) {
   return value > 0xffff ? 0xffff : value;
 }
 
-static int err_bit_at(uint64_t cycle) {
+static uint32_t counter_word(int offset, uint64_t cycle, int late) {
+  const struct rh_subch *rh = lmf_state.rh;
+  if (offset == 0x1CC)
+    return (uint32_t)(counter_at(rh[0].taken_by, cycle, late) |
+                      counter_at(rh[1].taken_by, cycle, late) << 16);
+  return (uint32_t)(counter_at(rh[0].held_by, cycle, 1 + late) |
+                    counter_at(rh[1].held_by, cycle, 1 + late) << 16);
+}
+
+// A report of cycle t is judged in t + 1, and the bit is set at the end of t + 1 or of t + 2,
+// as the specification leaves that cycle open. The bit reads set when some judged report
+// sets it after the last clear and before the read, taking every pulse late (or early).
+static int err_bit_at(uint64_t cycle, int late) {
   int oldest = lmf_state.rh_err_pulses > 4 ? lmf_state.rh_err_pulses - 4 : 0;
   for (int i = lmf_state.rh_err_pulses - 1; i >= oldest; i--) {
-    uint64_t pulse = lmf_state.rh_err_pulse[i % 4];
-    if (pulse + RH_ERR_LAG <= cycle && pulse >= lmf_state.rh_err_clear) return 1;
+    uint64_t pulse = lmf_state.rh_err_pulse[i % 4] + (uint64_t)late;
+    if (pulse < cycle && pulse >= lmf_state.rh_err_clear) return 1;
   }
   return 0;
 }
 
+// Return the value of a read with every counted cycle taken at the edge that ends it
 int lmf_model_rh_expect(int offset, int64_t cycle) {
   lmf_advance(cycle);
-  switch (offset) {
-    case 0x1CC:
-      return (int)(counter_at(lmf_state.rh[0].taken_by, (uint64_t)cycle, RH_TAKE_LAG) |
-                   counter_at(lmf_state.rh[1].taken_by, (uint64_t)cycle, RH_TAKE_LAG) << 16);
-    case 0x1D0:
-      return (int)(counter_at(lmf_state.rh[0].held_by, (uint64_t)cycle, 0) |
-                   counter_at(lmf_state.rh[1].held_by, (uint64_t)cycle, 0) << 16);
-    case 0x020:
-      return err_bit_at((uint64_t)cycle);
-    default:
-      return -1;
-  }
+  if (offset == 0x1CC || offset == 0x1D0) return (int)counter_word(offset, (uint64_t)cycle, 0);
+  if (offset == 0x020) return err_bit_at((uint64_t)cycle, 0);
+  return -1;
 }
 
+// Accept a read that matches either timing, per subchannel for the counters. The hold of a
+// cycle is known from the counts of two cycles before, so RH_HOLD may also have counted the
+// read's own cycle.
 int lmf_model_rh_read(int offset, int value, int64_t cycle) {
   int errors = lmf_advance(cycle);
-  int expected = lmf_model_rh_expect(offset, cycle);
   const char *name = offset == 0x1CC ? "RH_REQUESTS" : offset == 0x1D0 ? "RH_HOLD" : "ERR_STATUS";
-  if (offset == 0x020) value = (value >> 8) & 1;
-  if (expected < 0 || value == expected) return errors;
+  uint32_t early, late, seen = (uint32_t)value;
+  int ok = 1;
+
+  if (offset == 0x020) {
+    early = (uint32_t)err_bit_at((uint64_t)cycle, 0);
+    late = (uint32_t)err_bit_at((uint64_t)cycle, 1);
+    seen = (seen >> 8) & 1;
+    ok = seen == early || seen == late;
+  } else if (offset == 0x1CC || offset == 0x1D0) {
+    uint32_t ahead = offset == 0x1D0 ? counter_word(offset, (uint64_t)cycle + 1, 0) : 0;
+    early = counter_word(offset, (uint64_t)cycle, 0);
+    late = counter_word(offset, (uint64_t)cycle, 1);
+    for (int half = 0; half < 32; half += 16) {
+      uint32_t part = seen >> half & 0xffff;
+      if (part != (early >> half & 0xffff) && part != (late >> half & 0xffff) &&
+          (offset != 0x1D0 || part != (ahead >> half & 0xffff)))
+        ok = 0;
+    }
+  } else {
+    return errors;
+  }
+  if (ok) return errors;
   return errors + lmf_fail(cycle, "registers",
-                           "%s read 0x%x, expected 0x%x%s (Register map, Row-hammer tracking)",
-                           name, (unsigned)value, (unsigned)expected,
-                           offset == 0x020 ? " in bit MANAGE" : "");
+                           "%s read 0x%x, expected 0x%x (or 0x%x one cycle late)%s (Register "
+                           "map, Row-hammer tracking)",
+                           name, seen, early, late, offset == 0x020 ? " in bit MANAGE" : "");
 }
 
 void lmf_model_rh_err_clear(int64_t cycle) {
@@ -800,11 +841,12 @@ int lmf_rh_final(uint64_t cycle) {
 void lmf_rh_summary(void) {
   const struct counts *count = &lmf_state.count;
   printf("lmf_model: row hammer: %llu activations, %llu management reports (%llu without a "
-         "request), %llu offer cycles, %llu takes, %llu rows named, %llu adjustments; %llu "
+         "request), %llu refresh reports before the open, %llu offer cycles, %llu takes, %llu rows named, %llu adjustments; %llu "
          "commands to held banks, %llu of them possibly row hits and not judged; %llu bank checks of the guarantee "
          "over %llu rows\n",
          (unsigned long long)count->rh_acts, (unsigned long long)count->rh_reports,
-         (unsigned long long)count->rh_stray, (unsigned long long)count->rh_offers,
+         (unsigned long long)count->rh_stray, (unsigned long long)count->rh_ignored,
+         (unsigned long long)count->rh_offers,
          (unsigned long long)count->rh_takes, (unsigned long long)count->rh_named,
          (unsigned long long)count->rh_adjusts, (unsigned long long)count->rh_held_cmds,
          (unsigned long long)count->rh_hold_unjudged,

@@ -32,6 +32,8 @@
 #define LMF_RAA_HISTORY 8
 #define LMF_RH_QUEUE 64
 #define LMF_RH_PENDING_SPANS 4
+// Cycles from a bank's hold to the qualify stage that it stops
+#define LMF_HOLD_TO_QUALIFY 1
 
 struct line;
 struct burst;
@@ -404,7 +406,7 @@ struct counts {
   uint64_t due_picks, due_unjudged, due_held, due_would_hold;
   uint64_t releases_timed, release_worst;
   uint64_t rh_offers, rh_takes, rh_named, rh_reports, rh_stray, rh_held_cmds, rh_hold_unjudged;
-  uint64_t rh_rows_checked, rh_guarantee_checks, rh_acts, rh_adjusts;
+  uint64_t rh_rows_checked, rh_guarantee_checks, rh_acts, rh_adjusts, rh_ignored;
 };
 
 struct lmf_model_state {

@@ -1152,15 +1152,19 @@ static void test_rh_requests(void) {
   offer(0, 0, 0, 0, NULL, 114);
   EXPECT(lmf_model_error_count() == 3);
 
-  // request_taken pulses the cycle after the take, held_any counts from cycle 102. Subchannel
-  // 1 takes one request per cycle from 103.
-  EXPECT(lmf_model_rh_expect(0x1CC, 112) == (7 | 8 << 16));
-  EXPECT(lmf_model_rh_expect(0x1CC, 113) == (8 | 8 << 16));
+  // A read counts the takes and held cycles before its cycle, or one cycle fewer, and
+  // RH_HOLD may count the read's own cycle too. The banks are held from cycle 103, two cycles after the counts load. Subchannel 1 takes one
+  // request per cycle from 103.
+  EXPECT(lmf_model_rh_expect(0x1CC, 112) == (8 | 8 << 16));
   EXPECT(lmf_model_rh_expect(0x1CC, 116) == (9 | 8 << 16));
-  EXPECT(lmf_model_rh_expect(0x1D0, 112) == (10 | 10 << 16));
-  EXPECT(lmf_model_rh_read(0x1D0, 10 | 10 << 16, 112) == 0);
-  EXPECT(lmf_model_rh_read(0x1D0, 11 | 10 << 16, 112) == 1);
+  EXPECT(lmf_model_rh_read(0x1CC, 7 | 8 << 16, 112) == 0);
+  EXPECT(lmf_model_rh_read(0x1CC, 6 | 8 << 16, 112) == 1);
   EXPECT(lmf_model_rh_read(0x1CC, 9 << 16, 116) == 1);
+  EXPECT(lmf_model_rh_expect(0x1D0, 112) == (9 | 9 << 16));
+  EXPECT(lmf_model_rh_read(0x1D0, 9 | 9 << 16, 112) == 0);
+  EXPECT(lmf_model_rh_read(0x1D0, 8 | 9 << 16, 112) == 0);
+  EXPECT(lmf_model_rh_read(0x1D0, 10 | 9 << 16, 112) == 0);
+  EXPECT(lmf_model_rh_read(0x1D0, 11 | 9 << 16, 112) == 1);
 
   // A same-bank refresh of set 0 in 119 and its management in 120 bring it to 0 in 122
   errors = lmf_model_error_count();
@@ -1175,15 +1179,18 @@ static void test_rh_requests(void) {
   EXPECT(lmf_model_rh_pending(0, 0) == LMF_SET_NONE);
   EXPECT(lmf_model_rh_raa(0, set_bank(1, 3)) == 8);
 
-  // A report of a set without a request raises MANAGE two cycles later, and a clear drops it
+  // A report of a set without a request sets MANAGE at the end of the cycle after it or one
+  // cycle later, and a clear drops it
   manage_report(0, 125);
-  EXPECT(lmf_model_rh_expect(0x020, 127) == 0);
-  EXPECT(lmf_model_rh_expect(0x020, 128) == 1);
+  EXPECT(lmf_model_rh_expect(0x020, 126) == 0);
+  EXPECT(lmf_model_rh_expect(0x020, 127) == 1);
+  EXPECT(lmf_model_rh_read(0x020, 0, 127) == 0);
+  EXPECT(lmf_model_rh_read(0x020, 0, 128) == 1);
   EXPECT(lmf_model_rh_read(0x020, 0x100, 130) == 0);
   lmf_model_rh_err_clear(130);
   EXPECT(lmf_model_rh_read(0x020, 0x100, 131) == 1);
   EXPECT(lmf_model_rh_read(0x020, 0, 132) == 0);
-  EXPECT(lmf_model_error_count() == errors + 1);
+  EXPECT(lmf_model_error_count() == errors + 2);
 
   // A row miss of held set 1 is an error, the same bank with its row open is not judged, and
   // a bank of set 0 is free
@@ -1197,12 +1204,13 @@ static void test_rh_requests(void) {
   EXPECT(bank_pick(9, 0, LMF_TIER_HIT, 0, 142) == 0);
   EXPECT(lmf_model_error_count() == errors + 1);
 
-  // Set 1 is freed by its report in 150: held through 152, free from 153
+  // Set 1 is freed by its report in 150: its count falls in 152, the hold ends after qualify
+  // cycle 153, so a row miss may be picked from 157
   manage_report(1, 150);
   bank_read(10, 150);
   bank_read(11, 151);
-  EXPECT(bank_pick(10, 0, LMF_TIER_REST, 0, 155) >= 1);
-  EXPECT(bank_pick(11, 0, LMF_TIER_REST, 0, 156) == 0);
+  EXPECT(bank_pick(10, 0, LMF_TIER_REST, 0, 156) >= 1);
+  EXPECT(bank_pick(11, 0, LMF_TIER_REST, 0, 157) == 0);
 
   // Counts floor at 0 and saturate at 1023
   lmf_model_rh_ref(0, 0, 0, 0, 160);
