@@ -42,8 +42,29 @@ typedef enum int {
 typedef enum int {
   SetRefreshEarly,
   SetRefreshForced,
-  SetRefreshPlaced
+  SetRefreshPlaced,
+  SetManage
 } set_refresh_kind_e;
+
+// Readiness of the back end for management requests
+typedef enum int {
+  ManageReadyAlways,
+  ManageReadyRandom,
+  ManageReadyDelayed,
+  ManageReadyNever
+} manage_ready_e;
+
+typedef struct {
+  manage_req_t req;
+  longint unsigned taken;
+  int epoch;
+} be_manage_t;
+
+typedef struct {
+  be_ref_t report;
+  longint unsigned start;
+  int epoch;
+} be_ref_report_t;
 
 // One refresh level as the block sees it. Commands may reach the rank or set
 // in the first four cycles of the level and again from the fourth cycle after
@@ -112,6 +133,27 @@ class be_model;
   int early_spacing = 152;
   bit back_off = 1;
 
+  // Activation reports: delay from the ACT to its report, 0 to 4, or -1 for a
+  // random delay per ACT
+  localparam int ActReportDelay = 4;
+  int act_report_delay = 2;
+
+  // Management requests: readiness, the cycles from a take to the earliest
+  // start and the limit on that time, and the spacing of an operation
+  // from the all-bank refreshes of its rank and from the refreshes and
+  // operations of its set (the first and third of three starts)
+  manage_ready_e manage_ready_mode = ManageReadyAlways;
+  int manage_ready_percent = 50;
+  int manage_ready_delay = 0;
+  int manage_start_delay = 2;
+  int manage_start_limit = 768;
+  int manage_refresh_gap = 256;
+  int set_op_spacing = 303;
+
+  // Tracking fields as the bench last saw them written, for the count mirror
+  rh_regs_t rh;
+  int hold_margin = 25;
+
   // Reads of one line, by DRAM key, return this many cycles after they start
   longint unsigned slow_key = '1;
   int slow_latency = 0;
@@ -134,6 +176,7 @@ class be_model;
   bit in_reset;
   bit driving_stale_return;
   bit driving_stale_credit;
+  bit driving_manage_report;
   logic [NumRanks-1:0] refresh_reported;
   refresh_level rank_level[NumRanks];
   logic idle_reported = 1'bx;
@@ -189,6 +232,44 @@ class be_model;
   int admitted_sets[$];
   bit admitted_new[$];
 
+  // ACTs by issue cycle and by report cycle
+  be_act_t act_issued[longint unsigned];
+  be_act_t act_reports[longint unsigned];
+  longint unsigned act_issue_of[longint unsigned];
+
+  // Refresh and management reports not yet driven, oldest first
+  be_ref_report_t ref_reports[$];
+
+  // Offer as last sampled, the cycle the current offer was first seen, and
+  // the requests taken and not yet performed
+  bit offer_seen;
+  manage_req_t offer;
+  longint unsigned offer_since = Never;
+  bit manage_ready_driven;
+  be_manage_t taken_requests[$];
+  bit set_taken[NumBankSets];
+  longint unsigned last_manage_start[NumBankSets];
+
+  // Exact activation counts per bank and row, in all and since the row was
+  // last named in a performed operation, with the totals per bank
+  int row_acts[NumBanks][int];
+  int row_acts_since_named[NumBanks][int];
+  longint unsigned bank_acts[NumBanks];
+
+  // Mirror of each bank's rolling count, from the reports as driven
+  int raa[NumBanks];
+  int raa_peak[NumBanks];
+  bit raa_enabled;
+
+  longint unsigned acts;
+  longint unsigned act_reports_sent;
+  longint unsigned manage_takes;
+  longint unsigned manage_ops;
+  longint unsigned named_rows;
+  longint unsigned ref_reports_sent;
+  longint unsigned worst_manage_start;
+  longint unsigned worst_report_delay;
+
   longint unsigned commands;
   longint unsigned read_commands;
   longint unsigned write_commands;
@@ -232,10 +313,19 @@ class be_model;
     end
     foreach (busy_once[bank]) busy_once[bank] = -1;
     foreach (set_idle_seen[age]) set_idle_seen[age] = '0;
+    foreach (last_manage_start[set]) last_manage_start[set] = Never;
+    rh = rh_regs_default();
+    foreach (raa[bank]) raa[bank] = int'(rh.raammt);
   endfunction
 
   function bit holds_nothing();
     return returns.size() == 0 && credits.size() == 0;
+  endfunction
+
+  function bit manage_outstanding();
+    if (taken_requests.size() > 0) return 1;
+    foreach (ref_reports[i]) if (ref_reports[i].report.kind == RefManage) return 1;
+    return 0;
   endfunction
 
   function int pending_returns();
@@ -261,9 +351,10 @@ class be_model;
         !set_in_refresh(set_of_bank(bank), cycle);
   endfunction
 
-  // Same-bank refresh of a set in a cycle, from the last two refreshes
+  // Same-bank refresh or management operation of a set in a cycle, from the
+  // last two
   function bit set_in_refresh(int set, longint unsigned cycle);
-    if (refresh_mode != RefreshSameBank || !set_refreshed[set]) return 0;
+    if (!set_refreshed[set]) return 0;
     if (cycle >= set_refresh_start[set]) begin
       return cycle < set_refresh_start[set] + longint'(set_refresh_length);
     end
@@ -442,6 +533,12 @@ class be_model;
     block_open = 0;
     idle_reported = 1'bx;
     epoch++;
+    offer_seen = 0;
+    offer_since = Never;
+    foreach (set_taken[set]) set_taken[set] = 0;
+    rh = rh_regs_default();
+    raa_enabled = 0;
+    foreach (raa[bank]) raa[bank] = int'(rh.raammt);
     for (int set = 0; set < NumBankSets; set++) idle_low_until[set] = Never;
     for (int tag = 0; tag < RobLines; tag++) tag_pending[tag] = 0;
     drop = (reset_policy == 2) || (reset_policy == 0 && $urandom_range(1) == 1);
@@ -516,6 +613,8 @@ class be_model;
       end
     end
 
+    report_tracking(cycle);
+
     // Credit account of the block
     if (block_open && vif.cmd_credit && !driving_stale_credit) begin
       credits_held++;
@@ -535,6 +634,138 @@ class be_model;
     end
   endfunction
 
+  // Tracking fields as written; setting ENABLE loads every count with RAAMMT
+  function void set_rh(rh_regs_t regs);
+    if (regs.enable && !rh.enable) begin
+      foreach (raa[bank]) raa[bank] = int'(regs.raammt);
+      foreach (raa_peak[bank]) raa_peak[bank] = int'(regs.raammt);
+    end
+    raa_enabled = regs.enable;
+    rh = regs;
+  endfunction
+
+  // Clear the exact counts, for a test that starts counting again
+  function void clear_row_counts();
+    foreach (row_acts[bank]) begin
+      row_acts[bank].delete();
+      row_acts_since_named[bank].delete();
+      bank_acts[bank] = 0;
+    end
+  endfunction
+
+  // Activation and refresh reports and the management request as the block
+  // samples them, to the model and to the count mirror
+  function void report_tracking(longint unsigned cycle);
+    int rc;
+    int bank;
+    int set;
+    be_act_t act;
+    be_ref_t report;
+    manage_req_t request;
+    if (vif.act_valid === 1'b1) begin
+      act = vif.act;
+      rc = lmf_model_rh_act(subch, act.rank, act.bank_group, act.bank, act.row, cycle);
+      check_model(rc, $sformatf("be_act subch %0d", subch));
+      bank = int'({act.rank, act.bank_group, act.bank});
+      if (raa_enabled) begin
+        if (raa[bank] < (1 << RaaWidth) - 1) raa[bank]++;
+        if (raa[bank] == int'(rh.raammt)) cover_hit("rh_bank_held");
+        if (raa[bank] > raa_peak[bank]) raa_peak[bank] = raa[bank];
+        if (raa[bank] > int'(rh.raammt) + hold_margin) begin
+          error($sformatf("subch %0d: bank %0d activated with its count at %0d, above RAAMMT %0d and the margin of %0d",
+                          subch, bank, raa[bank], rh.raammt, hold_margin));
+        end
+      end
+    end
+    if (vif.ref_valid === 1'b1) begin
+      report = vif.ref_report;
+      rc = lmf_model_rh_ref(subch, report.kind, report.rank, report.bank, cycle);
+      check_model(rc, $sformatf("be_ref subch %0d", subch));
+      if (raa_enabled) begin
+        for (bank = 0; bank < NumBanks; bank++) begin
+          set = set_of_bank(bank);
+          if (report.kind == RefAllBank && bank / (NumBankGroups * NumBanksPerGroup) == report.rank)
+            raa[bank] = raa[bank] > int'(rh.ref_dec) ? raa[bank] - int'(rh.ref_dec) : 0;
+          if (report.kind == RefSameBank && set == int'(report.rank) * NumBanksPerGroup + report.bank)
+            raa[bank] = raa[bank] > int'(rh.ref_dec) ? raa[bank] - int'(rh.ref_dec) : 0;
+          if (report.kind == RefManage && set == int'(report.rank) * NumBanksPerGroup + report.bank)
+            raa[bank] = raa[bank] > int'(rh.raaimt) ? raa[bank] - int'(rh.raaimt) : 0;
+        end
+      end
+    end
+
+    // Offer, stable until taken, and the take
+    if (vif.rst_n !== 1'b1) begin
+      if (vif.manage_valid === 1'b1) error($sformatf("subch %0d: manage_valid during reset", subch));
+      offer_seen  = 0;
+      offer_since = Never;
+      return;
+    end
+    request = vif.manage;
+    if (vif.manage_valid === 1'b1) begin
+      rc = lmf_model_rh_manage(subch, request.rank, request.bank, request.row_valid, request.row,
+                               vif.manage_ready === 1'b1, cycle);
+      check_model(rc, $sformatf("manage subch %0d", subch));
+    end else begin
+      if (vif.manage_valid !== 1'b0) error($sformatf("subch %0d: manage_valid unknown", subch));
+      if (offer_seen) error($sformatf("subch %0d: management offer withdrawn before it was taken", subch));
+      offer_seen  = 0;
+      offer_since = Never;
+      return;
+    end
+    if ($isunknown({request.rank, request.bank, request.row_valid})) begin
+      error($sformatf("subch %0d: management offer with an unknown set or row_valid", subch));
+    end
+    for (int group = 0; group < NumBankGroups; group++) begin
+      if (request.row_valid[group] && $isunknown(request.row[group])) begin
+        error($sformatf("subch %0d: management offer with an unknown row in bank group %0d", subch,
+                        group));
+      end
+    end
+    request = named_rows_only(request);
+    set = int'(request.rank) * NumBanksPerGroup + int'(request.bank);
+    if (offer_seen && request != offer) begin
+      error($sformatf("subch %0d: management offer changed from set %0d to set %0d before it was taken",
+                      subch, int'(offer.rank) * NumBanksPerGroup + int'(offer.bank), set));
+    end
+    if (!offer_seen) begin
+      offer_since = cycle;
+      if (set_taken[set]) begin
+        error($sformatf("subch %0d: set %0d offered while its last request is taken and not performed",
+                        subch, set));
+      end
+    end
+    if (vif.manage_ready === 1'b1) begin
+      be_manage_t taken;
+      taken.req = request;
+      taken.taken = cycle;
+      taken.epoch = epoch;
+      taken_requests.push_back(taken);
+      set_taken[set] = 1;
+      manage_takes++;
+      offer_seen  = 0;
+      offer_since = Never;
+      cover_hit(request.row_valid == '0 ? "rh_take_plain" : "rh_take_named");
+    end else begin
+      offer_seen = 1;
+      offer = request;
+    end
+  endfunction
+
+  // The offer with the rows of bank groups that name none cleared, as they
+  // carry no meaning
+  function manage_req_t named_rows_only(manage_req_t request);
+    for (int group = 0; group < NumBankGroups; group++) begin
+      if (request.row_valid[group] !== 1'b1) request.row[group] = '0;
+    end
+    return request;
+  endfunction
+
+  // A management report of a set that has no request taken, for the error
+  function void stray_manage_report(int set, longint unsigned cycle);
+    queue_ref_report(RefManage, set / NumBanksPerGroup, set % NumBanksPerGroup, cycle);
+  endfunction
+
   function void take_command(be_cmd_t cmd, longint unsigned cycle);
     int rc;
     int bank;
@@ -542,6 +773,7 @@ class be_model;
     int set;
     bit miss;
     longint unsigned start;
+    longint unsigned act_at;
     longint unsigned key;
     line_data_t line;
     be_return_t ret;
@@ -640,6 +872,11 @@ class be_model;
             ));
     end
     miss = !(row_open[bank] && open_row[bank] == cmd.dram.row);
+    act_at = 0;
+    if (miss) begin
+      act_at = issue_act(cmd.dram, start);
+      start  = act_at - 1;
+    end
     bank_ready[bank] = start + longint'(busy_once[bank] >= 0 ? busy_once[bank] : busy_cycles) +
         (miss ? longint'(row_miss_extra) : 0);
     busy_once[bank] = -1;
@@ -674,6 +911,10 @@ class be_model;
     end
 
     credit.due   = cycle + longint'($urandom_range(credit_delay_max, credit_delay_min));
+
+    // With tracking on, keep the credit until the command's ACT is issued, as
+    // the activation margin counts on
+    if (rh.enable && act_at >= credit.due) credit.due = act_at + 1;
     credit.epoch = epoch;
     credits.push_back(credit);
 
@@ -748,11 +989,169 @@ class be_model;
       vif.evt_valid <= 1'b0;
     end
 
-    for (int rank = 0; rank < NumRanks; rank++) refresh[rank] = in_refresh(rank, next);
+    for (int rank = 0; rank < NumRanks; rank++) begin
+      refresh[rank] = in_refresh(rank, next);
+      if (refresh[rank] && (next == 0 || !in_refresh(rank, next - 1))) begin
+        queue_ref_report(RefAllBank, rank, 0, next);
+      end
+    end
     vif.refresh_busy <= refresh;
     drive_set_refresh(next);
+    drive_tracking(next);
 
-    vif.idle <= (pick < 0) && !credit_now && holds_nothing();
+    // A management operation taken before a reset of the block keeps be_idle
+    // low until it has been performed and reported, so that its report falls
+    // before the block opens
+    vif.idle <= (pick < 0) && !credit_now && !driving_manage_report && holds_nothing() &&
+        !manage_outstanding();
+  endfunction
+
+  // Issue the ACT of a row miss one cycle after its command starts, in a
+  // cycle with no other ACT and with a free report cycle at most
+  // ActReportDelay cycles later. Returns the ACT's cycle.
+  function longint unsigned issue_act(dram_addr_t dram, longint unsigned start);
+    be_act_t act;
+    longint unsigned at = start + 1;
+    int delay;
+    act.rank = dram.rank;
+    act.bank_group = dram.bank_group;
+    act.bank = dram.bank;
+    act.row = dram.row;
+    if (at <= sampled_cycle) at = sampled_cycle + 1;
+    forever begin
+      if (!act_issued.exists(at)) begin
+        delay = act_report_delay >= 0 ? act_report_delay : $urandom_range(ActReportDelay);
+        for (int k = 0; k <= ActReportDelay; k++) begin
+          longint unsigned report = at + longint'((delay + k) % (ActReportDelay + 1));
+          if (!act_reports.exists(report)) begin
+            act_issued[at] = act;
+            act_reports[report] = act;
+            act_issue_of[report] = at;
+            return at;
+          end
+        end
+      end
+      at++;
+    end
+  endfunction
+
+  function void queue_ref_report(ref_kind_e kind, int rank, int bank, longint unsigned start);
+    be_ref_report_t entry;
+    entry.report.kind = kind;
+    entry.report.rank = RankWidth'(rank);
+    entry.report.bank = BankWidth'(bank);
+    entry.start = start;
+    entry.epoch = epoch;
+    ref_reports.push_back(entry);
+  endfunction
+
+  // The first and third of any three consecutive refreshes and operations of
+  // the set start at least set_op_spacing cycles apart
+  function bit set_spacing_ok(int set, longint unsigned cycle);
+    int count = set_refresh_starts[set].size();
+    return count < 2 || cycle >= set_refresh_starts[set][count-2] + longint'(set_op_spacing);
+  endfunction
+
+  // An operation starting in the cycle stays manage_refresh_gap cycles clear of
+  // every all-bank refresh of its rank
+  function bit clear_of_rank_refresh(int rank, longint unsigned cycle);
+    longint first;
+    longint start = longint'(cycle);
+    longint finish = start + longint'(set_refresh_length);
+    if (refresh_mode != RefreshAllBank || refresh_period == 0) return 1;
+    first = start < refresh_offset[rank] ? 0 : (start - refresh_offset[rank]) / refresh_period;
+    for (longint k = first - 1; k <= first + 1; k++) begin
+      longint rise = longint'(refresh_offset[rank]) + k * longint'(refresh_period);
+      if (k < 0) continue;
+      if (rise < finish + longint'(manage_refresh_gap) &&
+          rise + longint'(refresh_length + manage_refresh_gap) > start)
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // Start the oldest taken request whose set allows it, at most one a cycle
+  function void start_manage(longint unsigned next);
+    foreach (taken_requests[i]) begin
+      be_manage_t request = taken_requests[i];
+      int set = int'(request.req.rank) * NumBanksPerGroup + int'(request.req.bank);
+      if (next < request.taken + longint'(manage_start_delay)) continue;
+      if (set_in_refresh(set, next) || !set_spacing_ok(set, next)) continue;
+      if (!clear_of_rank_refresh(set / NumBanksPerGroup, next)) continue;
+      if (next - request.taken > longint'(manage_start_limit)) begin
+        error($sformatf("subch %0d: management of set %0d taken at %0d starts at %0d, above %0d cycles",
+                        subch, set, request.taken, next, manage_start_limit));
+      end
+      if (next - request.taken > worst_manage_start) worst_manage_start = next - request.taken;
+      start_set_refresh(set, next, SetManage);
+      last_manage_start[set] = next;
+      if (request.epoch == epoch) set_taken[set] = 0;
+      for (int group = 0; group < NumBankGroups; group++) begin
+        if (request.req.row_valid[group]) begin
+          row_acts_since_named[bank_in_set(set, group)][int'(request.req.row[group])] = 0;
+          named_rows++;
+        end
+      end
+      taken_requests.delete(i);
+      return;
+    end
+  endfunction
+
+  // ACTs of the cycle, one ACT report, one refresh report and readiness
+  function void drive_tracking(longint unsigned next);
+    be_ref_report_t entry;
+    bit ready;
+    if (act_issued.exists(next)) begin
+      be_act_t act = act_issued[next];
+      int bank = int'({act.rank, act.bank_group, act.bank});
+      int row = int'(act.row);
+      acts++;
+      bank_acts[bank]++;
+      if (!row_acts[bank].exists(row)) row_acts[bank][row] = 0;
+      if (!row_acts_since_named[bank].exists(row)) row_acts_since_named[bank][row] = 0;
+      row_acts[bank][row]++;
+      row_acts_since_named[bank][row]++;
+      act_issued.delete(next);
+    end
+    if (act_reports.exists(next)) begin
+      longint unsigned delay = next - act_issue_of[next];
+      if (delay > ActReportDelay) begin
+        error($sformatf("subch %0d: ACT of cycle %0d reported %0d cycles later", subch,
+                        act_issue_of[next], delay));
+      end
+      vif.act <= act_reports[next];
+      vif.act_valid <= 1'b1;
+      act_reports_sent++;
+      act_reports.delete(next);
+      act_issue_of.delete(next);
+    end else begin
+      vif.act_valid <= 1'b0;
+    end
+
+    if (ref_reports.size() > 0) begin
+      entry = ref_reports.pop_front();
+      if (next - entry.start >= longint'(entry.report.kind == RefAllBank ? refresh_length :
+                                             set_refresh_length)) begin
+        error($sformatf("subch %0d: report of the refresh or operation started at %0d sent at %0d, after its end",
+                        subch, entry.start, next));
+      end
+      if (next - entry.start > worst_report_delay) worst_report_delay = next - entry.start;
+      vif.ref_report <= entry.report;
+      vif.ref_valid <= 1'b1;
+      ref_reports_sent++;
+      driving_manage_report = entry.report.kind == RefManage;
+    end else begin
+      vif.ref_valid <= 1'b0;
+      driving_manage_report = 0;
+    end
+
+    case (manage_ready_mode)
+      ManageReadyAlways: ready = 1;
+      ManageReadyRandom: ready = $urandom_range(99) < manage_ready_percent;
+      ManageReadyDelayed: ready = offer_since != Never && next >= offer_since + longint'(manage_ready_delay);
+      default: ready = 0;
+    endcase
+    vif.manage_ready <= ready;
   endfunction
 
   function void start_set_refresh(int set, longint unsigned cycle, set_refresh_kind_e kind);
@@ -762,8 +1161,11 @@ class be_model;
     set_refresh_kind[set] = kind;
     set_refresh_starts[set].push_back(cycle);
     if (set_refresh_starts[set].size() > 32) void'(set_refresh_starts[set].pop_front());
-    if (owed[set] > 0) owed[set]--;
+    if (owed[set] > 0 && kind != SetManage) owed[set]--;
+    queue_ref_report(kind == SetManage ? RefManage : RefSameBank, set / NumBanksPerGroup,
+                     set % NumBanksPerGroup, cycle);
     case (kind)
+      SetManage: manage_ops++;
       SetRefreshEarly: begin
         early_refreshes++;
         cover_hit("sb_refresh_early");
@@ -786,9 +1188,11 @@ class be_model;
   function void drive_set_refresh(longint unsigned next);
     logic [NumBankSets-1:0] due;
     logic [NumBankSets-1:0] busy;
+    start_manage(next);
     if (refresh_mode != RefreshSameBank) begin
+      for (int set = 0; set < NumBankSets; set++) busy[set] = set_in_refresh(set, next);
       vif.set_refresh_due  <= '0;
-      vif.set_refresh_busy <= '0;
+      vif.set_refresh_busy <= busy;
       return;
     end
     for (int set = 0; set < NumBankSets; set++) begin
@@ -821,7 +1225,7 @@ class be_model;
       end
 
       if (owed[set] > 0 && !early_off[set] && !set_in_refresh(set, next) && set_idle_seen[0][set] &&
-          set_banks_free(set, next) &&
+          set_banks_free(set, next) && (last_manage_start[set] == Never || set_spacing_ok(set, next)) &&
           (!set_refreshed[set] || next >= set_refresh_start[set] + longint'(early_spacing))) begin
         start_set_refresh(set, next, SetRefreshEarly);
       end

@@ -41,6 +41,16 @@ class lmf_env;
   // that the due rule holds: admitted while due, not urgent, not coherent and
   // not forwarded, counted with the field set and clear
   bit refresh_aware;
+
+  // Tracking fields as the block holds them, from the accepted writes of
+  // RH_CTRL, RH_RAA and RH_DEC
+  rh_regs_t rh;
+  bit [31:0] rh_words[3];
+
+  // First cycle of the APB access phase in progress, for the model's check of
+  // the tracking counters and the MANAGE error bit
+  bit apb_in_access;
+  longint unsigned apb_access_start;
   longint unsigned due_rule_picks[NumSubch][2];
   longint unsigned held_urgent_picks[NumSubch];
 
@@ -166,6 +176,63 @@ class lmf_env;
     qos = qos_regs_default();
     lmf_model_set_qos(qos.prescale, qos.latency_limit[ClassCoh], qos.latency_limit[ClassRt],
                       qos.latency_limit[ClassBe], qos.latency_limit[ClassWr]);
+    rh = rh_regs_default();
+    rh_words[0] = {30'b0, rh.name_enable, rh.enable};
+    rh_words[1] = {6'b0, rh.raammt, 6'b0, rh.raaimt};
+    rh_words[2] = {6'b0, rh.row_min, 6'b0, rh.ref_dec};
+    tell_rh(sys.cycle);
+  endfunction
+
+  // Pass the tracking fields to the model and the back-end mirrors
+  function void tell_rh(longint unsigned now);
+    lmf_model_set_rh(rh.enable, rh.name_enable, rh.raaimt, rh.raammt, rh.ref_dec, rh.row_min, now);
+    foreach (backend[subch]) backend[subch].set_rh(rh);
+  endfunction
+
+  // Reads of RH_REQUESTS, RH_HOLD and ERR_STATUS go to the model with the
+  // cycle that sampled them, and a W1C write of the MANAGE bit clears its
+  // copy there
+  function void track_rh_read(longint unsigned now);
+    virtual lmf_apb_if vif = apb.vif;
+    int rc;
+    if (vif.psel !== 1'b1 || vif.penable !== 1'b1) begin
+      apb_in_access = 0;
+      return;
+    end
+    if (!apb_in_access) apb_access_start = now;
+    apb_in_access = 1;
+    if (vif.pready !== 1'b1) return;
+    apb_in_access = 0;
+    if (vif.pwrite === 1'b1) begin
+      if (vif.paddr == 12'h020 && vif.pslverr !== 1'b1 && vif.pstrb[1] === 1'b1 && vif.pwdata[8])
+        lmf_model_rh_err_clear(now);
+      return;
+    end
+    if (vif.pslverr === 1'b1 || !(vif.paddr inside {12'h020, 12'h1CC, 12'h1D0})) return;
+    rc = lmf_model_rh_read(int'(vif.paddr), int'(vif.prdata), apb_access_start);
+    check_model(rc, $sformatf("read of %03h", vif.paddr));
+  endfunction
+
+  // Writes of the tracking registers take effect like CTRL writes. A write
+  // the block refuses shows PSLVERR and changes nothing.
+  function void track_rh_write(longint unsigned now);
+    virtual lmf_apb_if vif = apb.vif;
+    int index;
+    bit [31:0] word;
+    if (vif.psel !== 1'b1 || vif.penable !== 1'b1 || vif.pwrite !== 1'b1) return;
+    if (vif.pready !== 1'b1 || vif.pslverr === 1'b1) return;
+    if (!(vif.paddr inside {12'h1C0, 12'h1C4, 12'h1C8})) return;
+    index = (int'(vif.paddr) - 'h1C0) / 4;
+    word  = rh_words[index];
+    for (int lane = 0; lane < 4; lane++) if (vif.pstrb[lane]) word[8*lane+:8] = vif.pwdata[8*lane+:8];
+    rh_words[index] = word;
+    rh.enable = rh_words[0][0];
+    rh.name_enable = rh_words[0][1];
+    rh.raaimt = rh_words[1][RaaWidth-1:0];
+    rh.raammt = rh_words[1][16+:RaaWidth];
+    rh.ref_dec = rh_words[2][RaaWidth-1:0];
+    rh.row_min = rh_words[2][16+:TrackCountWidth];
+    tell_rh(now);
   endfunction
 
   // Note a back-end return that overtakes an older read of its port and ID
@@ -233,6 +300,8 @@ class lmf_env;
       end
       track_ctrl_write(now);
       track_sched_write();
+      track_rh_write(now);
+      track_rh_read(now);
       for (int subch = 0; subch < NumSubch; subch++) begin
         admit = events.admit_evt[subch];
         if (admit.valid === 1'b1) begin

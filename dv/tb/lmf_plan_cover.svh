@@ -76,6 +76,9 @@ class lmf_plan_cover;
       bins sb_refresh_forced = {65};
       bins sb_held_urgent_pick = {66};
       bins sb_hold_limit = {67};
+      bins rh_take_plain = {68};
+      bins rh_take_named = {69};
+      bins rh_bank_held = {70};
     }
   endgroup
 
@@ -148,7 +151,10 @@ class lmf_plan_cover;
         "sb_refresh_early",
         "sb_refresh_forced",
         "sb_held_urgent_pick",
-        "sb_hold_limit"
+        "sb_hold_limit",
+        "rh_take_plain",
+        "rh_take_named",
+        "rh_bank_held"
     };
     plan_cg = new();
     foreach (names[i]) index[names[i]] = i;

@@ -62,6 +62,13 @@ module lmf_tb;
   logic [NumSubch-1:0][NumBankSets-1:0] be_set_refresh_busy;
   logic [NumSubch-1:0][NumBankSets-1:0] be_set_idle;
   logic [NumSubch-1:0] be_idle;
+  logic [NumSubch-1:0] be_act_valid;
+  be_act_t [NumSubch-1:0] be_act;
+  logic [NumSubch-1:0] be_ref_valid;
+  be_ref_t [NumSubch-1:0] be_ref;
+  logic [NumSubch-1:0] manage_valid;
+  logic [NumSubch-1:0] manage_ready;
+  manage_req_t [NumSubch-1:0] manage;
 
   // Home node, driven and sampled through the environment
   logic home_req_valid = 1'b0;
@@ -116,6 +123,13 @@ module lmf_tb;
     assign be_set_refresh_busy[subch] = be.set_refresh_busy;
     assign be.set_idle = be_set_idle[subch];
     assign be_idle[subch] = be.idle;
+    assign be_act_valid[subch] = be.act_valid;
+    assign be_act[subch] = be.act;
+    assign be_ref_valid[subch] = be.ref_valid;
+    assign be_ref[subch] = be.ref_report;
+    assign be.manage_valid = manage_valid[subch];
+    assign be.manage = manage[subch];
+    assign manage_ready[subch] = be.manage_ready;
   end
 
   // A netlist has no parameters and each build is its own top
@@ -163,6 +177,13 @@ module lmf_tb;
       .be_set_refresh_busy(be_set_refresh_busy),
       .be_set_idle        (be_set_idle),
       .be_idle            (be_idle),
+      .be_act_valid       (be_act_valid),
+      .be_act             (be_act),
+      .be_ref_valid       (be_ref_valid),
+      .be_ref             (be_ref),
+      .manage_valid       (manage_valid),
+      .manage_ready       (manage_ready),
+      .manage             (manage),
       .psel               (apb.psel),
       .penable            (apb.penable),
       .pwrite             (apb.pwrite),
@@ -258,11 +279,12 @@ module lmf_tb;
     apb.irq,
     admit_valids,
     pick_valids,
-    be_set_idle
+    be_set_idle,
+    manage_valid
   });
 
   // Outputs that must be low in reset
-  logic [11:0] active_outputs;
+  logic [12:0] active_outputs;
   assign active_outputs = {
     |axi_awready,
     |axi_wready,
@@ -275,11 +297,12 @@ module lmf_tb;
     |{admit_valids, pick_valids},
     apb.irq,
     apb.pready,
-    |be_set_idle
+    |be_set_idle,
+    |manage_valid
   };
 
   function automatic string active_names();
-    string names[12] = '{
+    string names[13] = '{
         "awready",
         "wready",
         "arready",
@@ -291,11 +314,12 @@ module lmf_tb;
         "event valid",
         "irq",
         "pready",
-        "be_set_idle"
+        "be_set_idle",
+        "manage_valid"
     };
     string list = "";
-    for (int i = 0; i < 12; i++) begin
-      if (active_outputs[11-i]) list = {list, list == "" ? "" : " ", names[i]};
+    for (int i = 0; i < 13; i++) begin
+      if (active_outputs[12-i]) list = {list, list == "" ? "" : " ", names[i]};
     end
     return list;
   endfunction

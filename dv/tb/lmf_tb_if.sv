@@ -65,6 +65,13 @@ interface lmf_be_if (
   logic    [NumBankSets-1:0] set_refresh_busy = '0;
   logic    [NumBankSets-1:0] set_idle;
   logic                      idle = 1'b1;
+  logic                      act_valid = 1'b0;
+  be_act_t                   act;
+  logic                      ref_valid = 1'b0;
+  be_ref_t                   ref_report;
+  logic                      manage_valid;
+  logic                      manage_ready = 1'b0;
+  manage_req_t               manage;
 endinterface
 
 interface lmf_apb_if (
