@@ -15,6 +15,9 @@ class csr_regs_test extends wr_test_base;
       for (int lane = 0; lane < 4; lane++) begin
         word[8*lane+:8] = 8'($urandom) & (writable[8*lane+:8] >> $urandom_range(3));
       end
+      // Keep RH_CTRL.ENABLE clear: setting it asks for management of every set,
+      // which lowers IDLE and would refuse the writes that follow
+      if (offset == CsrRhCtrl) word[0] = 1'b0;
       if (csr.illegal_reason(offset, word) == "") return word;
     end
     return csr.value[offset];

@@ -5,6 +5,7 @@ class dispatch_rate_test extends lmf_test;
   int  window = 10000;
   real target = 0.97;
   bit  one_id = 0;
+  real rates[NumSubch];
 
   function new();
     name   = "dispatch_rate";
@@ -99,6 +100,7 @@ class dispatch_rate_test extends lmf_test;
     // Report the rate and where the cycles without a pick went
     foreach (env.picks[subch]) begin
       rate = real'(env.picks[subch] - env.window_picks[subch]) / real'(window);
+      rates[subch] = rate;
       $display("%s: subch %0d %0.3f picks per cycle over %0d cycles, target %0.2f", name,
                subch, rate, window, target);
       $display("%s: subch %0d without a pick: %0d cycles short of credit,", name, subch,

@@ -107,6 +107,17 @@ package lmf_tests_pkg;
   `include "refresh_sb_stuck.svh"
   `include "refresh_sb_order.svh"
   `include "refresh_sb_owed.svh"
+  `include "rh_base.svh"
+  `include "rh_single.svh"
+  `include "rh_double.svh"
+  `include "rh_rows.svh"
+  `include "rh_cycle.svh"
+  `include "rh_hold.svh"
+  `include "rh_reset.svh"
+  `include "rh_quiesce.svh"
+  `include "rh_regs.svh"
+  `include "coh_latency_rh.svh"
+  `include "dispatch_rate_rh.svh"
 
   function automatic lmf_test create_test(string name);
     rd_smoke_test rd_smoke;
@@ -516,6 +527,46 @@ package lmf_tests_pkg;
       end
       "refresh_sb_owed": begin
         refresh_sb_owed_test test = new();
+        return test;
+      end
+      "rh_single": begin
+        rh_single_test test = new();
+        return test;
+      end
+      "rh_double": begin
+        rh_double_test test = new();
+        return test;
+      end
+      "rh_rows": begin
+        rh_rows_test test = new();
+        return test;
+      end
+      "rh_cycle": begin
+        rh_cycle_test test = new();
+        return test;
+      end
+      "rh_hold": begin
+        rh_hold_test test = new();
+        return test;
+      end
+      "rh_reset": begin
+        rh_reset_test test = new();
+        return test;
+      end
+      "rh_quiesce": begin
+        rh_quiesce_test test = new();
+        return test;
+      end
+      "rh_regs": begin
+        rh_regs_test test = new();
+        return test;
+      end
+      "coh_latency_rh": begin
+        coh_latency_rh_test test = new();
+        return test;
+      end
+      "dispatch_rate_rh": begin
+        dispatch_rate_rh_test test = new();
         return test;
       end
       default: return null;

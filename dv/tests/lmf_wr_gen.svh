@@ -9,7 +9,9 @@ localparam int ErrStatusCohCredit = 4;
 localparam int ErrStatusCohDecode = 5;
 localparam int ErrStatusRefused = 6;
 localparam int ErrStatusUnmapped = 7;
+localparam int ErrStatusManage = 8;
 localparam int ErrSourceApb = 5;
+localparam int ErrSourceManage = 6;
 localparam int ErrSourceBackEnd = 4;
 localparam int CsrCtrl = 12'h010;
 localparam int CsrStatus = 12'h014;
@@ -19,6 +21,11 @@ localparam int CsrErrInfo = 12'h028;
 localparam int CsrErrAddrLo = 12'h02C;
 localparam int CsrErrAddrHi = 12'h030;
 localparam bit [31:0] ErrInfoOverflow = 32'h0001_0000;
+localparam int CsrRhCtrl = 12'h1C0;
+localparam int CsrRhRaa = 12'h1C4;
+localparam int CsrRhDec = 12'h1C8;
+localparam int CsrRhRequests = 12'h1CC;
+localparam int CsrRhHold = 12'h1D0;
 
 class write_gen extends read_gen;
   int partial_percent = 50;
@@ -565,14 +572,14 @@ class csr_map;
     this.build_min = build_min;
     coh_built = !build_min;
     add(12'h000, "ID", AccessRo, 32'h4C4D4645, 0);
-    add(12'h004, "VERSION", AccessRo, 32'h00020001, 0);
+    add(12'h004, "VERSION", AccessRo, 32'h00020002, 0);
     add(12'h008, "BUILD", AccessRo, build_min ? 32'h0 : 32'h7, 0);
     add(12'h010, "CTRL", AccessRw, 32'h0, 32'h1);
     add(12'h014, "STATUS", AccessLive, 32'h0, 0);
     add(12'h018, "OCC0", AccessLive, 32'h0, 0);
     add(12'h01C, "OCC1", AccessLive, 32'h0, 0);
-    add(12'h020, "ERR_STATUS", AccessW1c, 32'h0, 32'hff);
-    add(12'h024, "IRQ_ENABLE", AccessRw, 32'h0, 32'hff);
+    add(12'h020, "ERR_STATUS", AccessW1c, 32'h0, 32'h1ff);
+    add(12'h024, "IRQ_ENABLE", AccessRw, 32'h0, 32'h1ff);
     add(12'h028, "ERR_INFO", AccessRo, 32'h0, 0);
     add(12'h02C, "ERR_ADDR_LO", AccessRo, 32'h0, 0);
     add(12'h030, "ERR_ADDR_HI", AccessRo, 32'h0, 0);
@@ -603,6 +610,11 @@ class csr_map;
     for (int offset = 12'h194; offset <= 12'h1BC; offset += 4) begin
       add(offset, $sformatf("QOS_RSVD_%03h", offset), AccessRo, 32'h0, 0);
     end
+    add(12'h1C0, "RH_CTRL", AccessProt, 32'h0, 32'h00000003);
+    add(12'h1C4, "RH_RAA", AccessProt, 32'h00C00040, 32'h03FF03FF);
+    add(12'h1C8, "RH_DEC", AccessProt, 32'h00040020, 32'h03FF03FF);
+    add(12'h1CC, "RH_REQUESTS", AccessLive, 32'h0, 0);
+    add(12'h1D0, "RH_HOLD", AccessLive, 32'h0, 0);
     reset();
   endfunction
 
@@ -682,6 +694,8 @@ class csr_map;
     if (((set[12'h164] >> 16) & 32'hfff) == 0) return "WAIT_LIMIT zero";
     if (field(set[12'h168], 0, 4) == 0) return "BANK_GAP zero";
     if (field(set[12'h168], 8, 8) == 0) return "STARVE_THRESHOLD zero";
+    if ((set[12'h1C4] & 32'h3ff) == 0) return "RAAIMT zero";
+    if (((set[12'h1C4] >> 16) & 32'h3ff) < (set[12'h1C4] & 32'h3ff)) return "RAAMMT below RAAIMT";
     return "";
   endfunction
 
