@@ -136,6 +136,42 @@ per reset, and raises ``be_idle`` once it holds no pending return or credit.
 Every change of ``be_idle`` is reported to the reference model, which uses it
 to tell returns of commands taken before the reset from new ones.
 
+For activation tracking the model issues an ACT for every command that
+misses its bank's open row, one cycle after the command starts and in a cycle
+with no other ACT of the subchannel, and reports it on ``be_act`` a
+programmable 0 to 4 cycles later (2 by default, or drawn per ACT). It reports
+every all-bank refresh, same-bank refresh and management operation on
+``be_ref`` in its first cycle, or in a later cycle of the command when two
+start together, and fails the test when a report would fall after the
+command's end. ``manage_ready`` is driven by one of four rules: always high,
+high with a programmable probability, high once the offer has been valid for
+a programmable number of cycles, or never. Each request taken is performed as
+an operation of its set that holds the set's 8 banks for t_RFM = 47 cycles and
+raises ``be_set_refresh_busy`` of the set as a same-bank refresh does, in
+either refresh mode. It starts no earlier than 2 cycles after the take, never
+while the set refreshes, never when it would be the third refresh or operation
+of the set within 303 cycles, and in all-bank mode only when it stays 256
+cycles clear of every refresh of its rank. The model fails the test when an
+operation starts more than the start limit after its take (768 cycles by
+default, the latest report the interface allows). A request taken before a reset of the block keeps ``be_idle`` low until
+its operation has been reported, and ``be_idle`` is low in the cycle of every
+management report.
+
+The model checks the offer on every edge: ``manage_valid`` low in reset, the
+set, ``row_valid`` and every named row known, the offer unchanged until it is
+taken, never withdrawn, and never a set whose last request is taken and not
+yet performed. It keeps the exact activation count of every row of every bank,
+in all and since the row was last named in a performed operation, and a
+mirror of each bank's rolling count, built from the reports as driven and the
+tracking fields as written. An ACT report that takes the mirror above RAAMMT
+plus the activation margin of 25 while ENABLE is set fails the test. With
+ENABLE set the model keeps a command's credit until the command's ACT is
+issued. Every
+activation report, refresh report, offered request and take, and every read
+of RH_REQUESTS, RH_HOLD and ERR_STATUS, goes to the reference model, which
+checks the counts, the request states, the offered set and named rows, the
+hold at every command and the tracker's guarantee for every row.
+
 The timing values below are the defaults. A test that changes one says so in
 the test table.
 
@@ -158,7 +194,11 @@ All-bank refresh period, length    off         refresh (400, 700 or 1400; 60 or 
 Same-bank t_REFI, t_RFCsb, limit   off         The same-bank refresh tests (1,404; 47;
                                                4)
 Return error rate                  0           rd_errors (5%)
-Row closed after use               0
+Row closed after use               0           The hammering tests (100%)
+ACT report delay                   2
+Management readiness               always      rh_hold (after 5,000 cycles),
+                                               rh_quiesce (never, then always)
+Management start after the take    2           rh_reset (400), rh_quiesce (10,000)
 =================================  ==========  ==========================================
 
 Checks
@@ -342,6 +382,9 @@ A coherent request admitted into a pool full   ``coh_into_full_pool``
 of best-effort reads
 A quiesce with coherent credits unspent        ``coh_quiesce_credits_unspent``
 A reset with coherent requests in flight       ``coh_reset_in_flight``
+A management request taken with no row named,  ``rh_take_plain``, ``rh_take_named``
+and with a row named
+A bank's rolling count reaching RAAMMT         ``rh_bank_held``
 =============================================  ====================================================
 
 The block answers an exclusive read with OKAY, so EXOKAY is never expected
@@ -1272,6 +1315,111 @@ limit what is admitted: in the credit hold, X0's subchannel takes 22 (default
 build) or 30 (min build) best-effort entries before the class rule refuses,
 which the test prints and does not check. The further ID A read is the 65th
 line of the port and its 35th burst, so only the ring can hold it back.
+
+Activation tracking
+-------------------
+
+These tests run with the back end's rows closed after every command, so that
+every command is an ACT, and with all-bank refresh every 1,400 cycles for 120
+unless the table says otherwise. A hammering test programs RH_RAA, RH_DEC and
+RH_CTRL (ENABLE and NAME_ENABLE) under quiesce with RAAIMT 64, RAAMMT 192,
+REF_DEC 32 and ROW_MIN 4, and then waits until every bank's count is below
+RAAIMT, because setting ENABLE loads every count with RAAMMT. One bank of a
+random subchannel is then hammered by single-line reads from the three ports,
+8 outstanding per port, after which the test drains, waits again until every
+count is below RAAIMT (so every set that needed management asked for it), and
+prints every row's activations and the rows named in the requests of the
+bank's set. Every test fails when a row is named in a bank that never
+activated it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Stimulus
+     - Checks and measures
+   * - rh_single
+     - One row for 20,000 cycles
+     - The row is named in every request of its set taken while hammering but
+       the first
+   * - rh_double
+     - The two neighbours of a victim row in turn, 20,000 cycles
+     - A row is named in every request of the set but the first, and each of
+       the two in at least half of them less two, since the named entry drops
+       to zero and the other keeps its count
+   * - rh_rows
+     - Three phases of 15,000 cycles on three banks with 8, 9 and 16 rows,
+       row k read k + 1 times in each pass of a shuffled order
+     - Only rows of the pattern are named. With 8 and 9 rows the heaviest row
+       is named at least once
+   * - rh_cycle
+     - 16 rows of one bank read in a fixed cycle from one port for 100,000
+       cycles, RAAIMT 32, REF_DEC 16, bank busy 2 plus 2 on a miss (the
+       cycling pattern of the design review)
+     - The model checks every row against the tracker's guarantee. The bench
+       fails unless all 16 rows were activated, each at least 2 x RAAIMT
+       times, and only rows of the cycle are named
+   * - rh_hold
+     - No refresh, rows kept open, RAAMMT 128 and ``bank_queue_max`` 16.
+       Port 0 keeps one read of a new row of the bank outstanding and port 1
+       reads the bank's open row, while the back end takes each request 5,000
+       cycles after it is offered
+     - The bank is held (the mirror at RAAMMT or above) for at least 1,000
+       cycles, more commands than ACTs reach the bank while it is held, the
+       ACTs in that time stay within the margin of 25, and commands follow
+       once the request is performed. The model checks that no held row miss
+       is picked
+   * - rh_reset
+     - The bank hammered with operations started 400 cycles after the take,
+       and the block reset for 1 to 12 cycles while a request is taken. Then
+       8,000 cycles of hammering with ENABLE clear, and ENABLE set again
+       followed by 10,000 cycles of hammering
+     - Every set of both subchannels has a request taken after each setting
+       of ENABLE. The block opens only after the old request is reported,
+       that report raises no MANAGE error, the registers read their reset
+       values, and no request is taken with ENABLE clear
+   * - rh_quiesce
+     - The bank hammered until its set's request is offered while the back
+       end takes nothing, then QUIESCE; later a request taken whose operation
+       starts 10,000 cycles after the take, then QUIESCE; then ENABLE cleared
+       and 8,000 cycles of hammering
+     - STATUS.IDLE stays low for 1,000 cycles in each case and a protected
+       write is refused meanwhile, the offer is not withdrawn, IDLE rises
+       once the request is performed and reported, clearing ENABLE is
+       accepted, no request is taken afterwards and MANAGE stays clear
+   * - rh_regs
+     - Reset values, writes outside QUIESCE, and under QUIESCE the RAA rule
+       with its boundaries and partial strobes, then ENABLE set, one
+       management report with no request taken in each subchannel, and one
+       during a reset of the block
+     - Each write accepted or refused as the register page says, MANAGE set
+       with ERR_INFO kind 8 and the subchannel's source and an interrupt
+       when enabled, MANAGE clear after the report made during reset, and
+       RH_REQUESTS and RH_HOLD zero after each reset
+   * - coh_latency_rh
+     - The load of ``coh_latency`` with tracking at its reset fields and
+       ENABLE set, so the saturated bank takes an ACT about every other
+       command. Seeds 1 to 10, default build
+     - As ``coh_latency``: every coherent wait at most 256 cycles. Also
+       fails when a bank's count reaches RAAMMT during the traffic or a
+       subchannel performs no operation
+   * - dispatch_rate_rh
+     - The traffic of ``dispatch_rate`` with same-bank refresh, first with
+       tracking off and then, from the same generator state, with RAAIMT 32
+       and REF_DEC 16
+     - At least 0.97 picks per cycle in each subchannel in both windows, the
+       rate with tracking on within 0.01 of the rate off, and at least one
+       operation per subchannel
+
+The bench's own checks in ``rh_single`` and ``rh_double`` follow from the
+naming rule: the bank activates nothing but the pattern's rows, so the tracker
+always names one of them once it leads the others by ROW_MIN, and a request of
+the set comes about every 64 activations. In ``rh_cycle`` no row leads by
+ROW_MIN and the requests are plain, which the tracker's guarantee allows. The
+suite runs ``coh_latency_rh`` on seeds 1 to 10 of the default build,
+``dispatch_rate_rh`` on seeds 1 to 3 of the default build, and every test on
+seed 1 of the default build and seed 2 of the min build.
 
 Performance targets
 -------------------
