@@ -79,13 +79,18 @@ module lmf_rh_count
   logic           [NumGroups-1:0]                                next_row_valid;
   logic           [NumGroups-1:0][  RowBits-1:0]                 next_row;
   logic                                                          load;
+  logic                                                          report_judged;
+  logic                                                          need_any;
 
+  // A management report of a cycle with counting off is dropped without error.
   assign take = offer_valid && offer_ready;
-  assign report_accept = report_valid && (state[report_set] == StateTaken);
+  assign report_judged = report_valid && report_counted;
+  assign report_accept = report_judged && (state[report_set] == StateTaken);
   assign load = !offer_valid || offer_ready;
 
   // Step every count, clamped at zero and at its maximum
-  // While counting is off every count reads RAAMMT, so counting starts from there.
+  // While counting is off every count reads the maximum, so counting starts
+  // from there: the DRAM may have counted any number of activations meanwhile.
   always_comb begin
     for (int set = 0; set < NumSets; set++) begin
       for (int group = 0; group < NumGroups; group++) begin
@@ -93,7 +98,7 @@ module lmf_rh_count
         logic [  CountWidth:0] total;
         dec = '0;
         if (dec_sets[set]) dec = ref_dec;
-        if (report_accept && report_counted && (report_set == SetWidth'(set))) dec = raaimt;
+        if (report_accept && (report_set == SetWidth'(set))) dec = raaimt;
         total = {1'b0, raa[set][group]} +
             (CountWidth + 1)'(act_valid && (act_set == SetWidth'(set)) &&
                               (act_group == GroupWidth'(group)));
@@ -104,13 +109,12 @@ module lmf_rh_count
         end else begin
           raa_next[set][group] = CountWidth'(total - {1'b0, dec});
         end
-        if (!enable) raa_next[set][group] = raammt;
+        if (!enable) raa_next[set][group] = CountMax;
         hold_next[set][group] = enable && (raa[set][group] >= raammt);
       end
     end
   end
 
-  // Out of reset every count is at its maximum until counting is off for a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       raa       <= '1;
@@ -133,6 +137,8 @@ module lmf_rh_count
     end
   end
 
+  assign need_any = |need;
+
   // Step the request state of each set
   always_comb begin
     for (int set = 0; set < NumSets; set++) begin
@@ -145,6 +151,7 @@ module lmf_rh_count
         end
         default: state_next[set] = StateNone;
       endcase
+      if (!enable) state_next[set] = StateNone;
     end
   end
 
@@ -156,16 +163,20 @@ module lmf_rh_count
     end
   end
 
+  // Report idle only when no set can turn pending either
+  // A set is NONE from the cycle in which its report's decrement reaches the
+  // count, and turns PENDING a cycle later when the count still needs management.
   always_comb begin
-    idle = 1'b1;
+    idle = !(enable && need_any);
     for (int set = 0; set < NumSets; set++) begin
       if (state[set] != StateNone) idle = 1'b0;
     end
   end
 
   // Pick the next pending set after the last one taken
-  // The set on offer is the pointer whenever it could be taken this cycle, and it is left out,
-  // so the choice does not depend on offer_ready.
+  // The set on offer is the pointer whenever the register loads with an offer
+  // valid, as it is then taken, so the search starts after the set taken this
+  // cycle. It is left out, and the choice does not depend on offer_ready.
   assign pointer = offer_valid ? offer_set : last_taken;
 
   always_comb begin
@@ -194,7 +205,7 @@ module lmf_rh_count
     end
   end
 
-  // Load the offer when it is empty or taken
+  // Load the offer when it is empty or taken, and drop it with counting off
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid     <= 1'b0;
@@ -207,6 +218,7 @@ module lmf_rh_count
         offer_set       <= next_set;
         offer_row_valid <= next_row_valid;
       end
+      if (!enable) offer_valid <= 1'b0;
       if (take) last_taken <= offer_set;
     end
   end
@@ -222,7 +234,7 @@ module lmf_rh_count
       manage_error  <= 1'b0;
     end else begin
       request_taken <= take;
-      manage_error  <= report_valid && report_open && !report_accept;
+      manage_error  <= report_judged && report_open && !report_accept;
     end
   end
 
@@ -230,16 +242,20 @@ module lmf_rh_count
 `ifndef SYNTHESIS
   logic [NumSets-1:0][1:0] outstanding;
   logic [NumSets-1:0][7:0] wait_cycles;
+  logic [NumSets-1:0][7:0] other_takes;
 
-  // Count the requests taken and not yet reported, and the cycles each
-  // pending set waits unoffered with the back end ready
+  // Count the requests taken and not yet reported, and for each pending set
+  // not on offer the cycles it waits with the back end ready and the takes
+  // of other sets
+  // Clearing the enable drops every request, reported or not.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
       wait_cycles <= '0;
+      other_takes <= '0;
     end else begin
       for (int set = 0; set < NumSets; set++) begin
-        outstanding[set] <= outstanding[set] +
+        outstanding[set] <= !enable ? 2'd0 : outstanding[set] +
             2'(take && (offer_set == SetWidth'(set))) -
             2'(report_accept && (report_set == SetWidth'(set)));
         if ((state[set] == StatePending) && offer_ready &&
@@ -247,6 +263,11 @@ module lmf_rh_count
           wait_cycles[set] <= wait_cycles[set] + 8'd1;
         end else begin
           wait_cycles[set] <= '0;
+        end
+        if ((state[set] == StatePending) && !(offer_valid && (offer_set == SetWidth'(set)))) begin
+          other_takes[set] <= other_takes[set] + 8'(take);
+        end else begin
+          other_takes[set] <= '0;
         end
       end
     end
@@ -267,7 +288,7 @@ module lmf_rh_count
         step_value[set][group] = (CountWidth + 2)'(raa[set][group]) +
             (CountWidth + 2)'(act_valid && act_set == SetWidth'(set) && act_group == GroupWidth'(group));
         if (dec_sets[set]) step_value[set][group] -= (CountWidth + 2)'(ref_dec);
-        if (report_accept && report_counted && report_set == SetWidth'(set)) begin
+        if (report_accept && report_set == SetWidth'(set)) begin
           step_value[set][group] -= (CountWidth + 2)'(raaimt);
         end
       end
@@ -276,7 +297,7 @@ module lmf_rh_count
 
   a_manage_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    offer_valid && !offer_ready |=>
+    offer_valid && !offer_ready && enable |=>
       offer_valid && $stable(
       offer_set
   ) && $stable(
@@ -295,8 +316,14 @@ module lmf_rh_count
   else $error("request_taken pulse without a take");
 
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) idle == (state == {NumSets{StateNone}}))
-  else $error("idle disagrees with the request states");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle == ((state == {NumSets{StateNone}}) && !(enable && need != '0)))
+  else $error("idle disagrees with the request states and counts");
+
+  a_off_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !enable |=> !offer_valid && state == {NumSets{StateNone}} && raa == '1)
+  else $error("request, state or count kept with counting off");
 
   a_offer_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -312,6 +339,7 @@ module lmf_rh_count
     a_state_step :
     assert property (@(posedge clk) disable iff (!rst_n)
       (state[set] != state_next[set]) |->
+        (!enable && state_next[set] == StateNone) ||
         (state[set] == StateNone && state_next[set] == StatePending && enable && need[set]) ||
         (state[set] == StatePending && state_next[set] == StateTaken && take &&
          offer_set == SetWidth'(set)) ||
@@ -330,6 +358,10 @@ module lmf_rh_count
       $error(
           "pending set %0d not offered in %0d cycles with the back end ready", set, wait_cycles[set]
       );
+
+    a_offer_takes :
+    assert property (@(posedge clk) disable iff (!rst_n) other_takes[set] <= 8'(NumSets - 1))
+    else $error("pending set %0d not offered after %0d takes of other sets", set, other_takes[set]);
 
     for (genvar group = 0; group < NumGroups; group++) begin : g_bank_assert
       a_count_step :

@@ -207,7 +207,7 @@ module lmf_rh_track
 `ifndef SYNTHESIS
   a_manage_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    manage_valid && !manage_ready |=> manage_valid && $stable(
+    manage_valid && !manage_ready && regs.enable |=> manage_valid && $stable(
       manage
   ))
   else $error("management request changed while offered and not taken");
@@ -215,6 +215,10 @@ module lmf_rh_track
   a_held_any :
   assert property (@(posedge clk) disable iff (!rst_n) held_any == (bank_hold != '0))
   else $error("held_any disagrees with the bank holds");
+
+  a_offer_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !regs.enable |=> !manage_valid)
+  else $error("management request offered with counting off");
 
   a_hold_off :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(regs.enable) |-> bank_hold == '0)
