@@ -128,6 +128,16 @@ module lmf_rh_track_tb;
   int           cycle_rows;
   int           cycle_base;
 
+  // Directed stimulus of the next cycle
+  bit           directed;
+  bit           plan_act_valid;
+  int           plan_act_bank;
+  bit           plan_ref_valid;
+  ref_kind_e    plan_ref_kind;
+  int           plan_ref_set;
+  bit           plan_ready;
+  int           set_takes           [  NumBankSets];
+
   longint       cycle;
   longint       fall_cycle;
   int           errors;
@@ -354,7 +364,7 @@ module lmf_rh_track_tb;
 
     take = model_offer_valid && manage_ready;
     report_set_now = last_ref_rank * NumBanksPerGroup + last_ref_bank;
-    accepted = last_ref_valid && last_ref_kind == int'(RefManage) &&
+    accepted = last_ref_valid && last_enable && last_ref_kind == int'(RefManage) &&
         model_state[report_set_now] == 2;
 
     // Counts, holds and states of the next cycle
@@ -371,7 +381,7 @@ module lmf_rh_track_tb;
       value = model_raa[bank] + int'(last_act_valid && last_enable && last_act_bank == bank) - dec;
       if (value < 0) value = 0;
       if (value > CountMax) value = CountMax;
-      next_raa[bank] = regs.enable ? value : int'(regs.raammt);
+      next_raa[bank] = regs.enable ? value : CountMax;
       if (regs.enable && next_raa[bank] == CountMax && model_raa[bank] != CountMax) raa_saturated++;
     end
     for (int set = 0; set < NumBankSets; set++) begin
@@ -384,6 +394,7 @@ module lmf_rh_track_tb;
       if (model_state[set] == 0 && regs.enable && need) next_state[set] = 1;
       if (model_state[set] == 1 && take && model_offer_set == set) next_state[set] = 2;
       if (model_state[set] == 2 && accepted && report_set_now == set) next_state[set] = 0;
+      if (!regs.enable) next_state[set] = 0;
     end
 
     // Offer of the next cycle
@@ -424,6 +435,7 @@ module lmf_rh_track_tb;
         model_row[group] = visible.top_row;
       end
     end
+    if (!regs.enable) model_offer_valid = 1'b0;
 
     // Tracker, in report order: a management report before an activation of its cycle
     if (!regs.enable) begin
@@ -456,7 +468,8 @@ module lmf_rh_track_tb;
     end
     for (int set = 0; set < NumBankSets; set++) model_state[set] = next_state[set];
     model_taken_pulse = take;
-    model_error_pulse = last_ref_valid && last_ref_kind == int'(RefManage) && !accepted && last_open;
+    model_error_pulse = last_ref_valid && last_enable && last_ref_kind == int'(RefManage) &&
+        !accepted && last_open;
 
     // Keep this cycle's reports
     last_act_valid = be_act_valid;
@@ -473,11 +486,8 @@ module lmf_rh_track_tb;
   // Compare the design with the model in the current cycle
   function automatic void check_outputs();
     ref_write_t expected;
-    bit model_idle;
     bit any_hold;
 
-    model_idle = 1'b1;
-    for (int set = 0; set < NumBankSets; set++) if (model_state[set] != 0) model_idle = 1'b0;
     any_hold = 1'b0;
     for (int bank = 0; bank < NumBanks; bank++) begin
       checks++;
@@ -501,7 +511,7 @@ module lmf_rh_track_tb;
     if (any_hold) hold_cycles++;
     checks += 5;
     if (held_any !== any_hold) fail($sformatf("held_any %b, expected %b", held_any, any_hold));
-    if (idle !== model_idle) fail($sformatf("idle %b, expected %b", idle, model_idle));
+    if (idle !== model_idle()) fail($sformatf("idle %b, expected %b", idle, model_idle()));
     if (request_taken !== model_taken_pulse) begin
       fail($sformatf("request_taken %b, expected %b", request_taken, model_taken_pulse));
     end
@@ -631,10 +641,36 @@ module lmf_rh_track_tb;
     be_ref = '0;
     forced_act = 1'b0;
 
+    // Drive the planned reports alone in a directed case
+    if (directed) begin
+      manage_ready = plan_ready;
+      if (manage_valid && manage_ready && rst_n) begin
+        takes_seen++;
+        set_takes[{manage.rank, manage.bank}]++;
+      end
+      if (plan_act_valid) begin
+        be_act_valid      = 1'b1;
+        be_act.rank       = RankWidth'(rank_of(plan_act_bank));
+        be_act.bank_group = BankGroupWidth'(group_of(plan_act_bank));
+        be_act.bank       = BankWidth'(plan_act_bank % NumBanksPerGroup);
+        be_act.row        = row_t'(plan_act_bank);
+      end
+      if (plan_ref_valid) begin
+        be_ref_valid = 1'b1;
+        be_ref.kind  = plan_ref_kind;
+        be_ref.rank  = RankWidth'(plan_ref_set / NumBanksPerGroup);
+        be_ref.bank  = BankWidth'(plan_ref_set % NumBanksPerGroup);
+      end
+      plan_act_valid = 1'b0;
+      plan_ref_valid = 1'b0;
+      return;
+    end
+
     manage_ready = ($urandom_range(99) < ready_rate);
     take_now = manage_valid && manage_ready && rst_n;
     if (take_now) begin
       takes_seen++;
+      set_takes[{manage.rank, manage.bank}]++;
       report_due.push_back(cycle + $urandom_range(report_delay_max));
       report_set.push_back({manage.rank, manage.bank});
     end
@@ -708,9 +744,12 @@ module lmf_rh_track_tb;
     for (int count = 0; count < cycles; count++) run_cycle();
   endtask
 
+  // Idle: every set NONE, and with counting on no set needing management
   function automatic bit model_idle();
     for (int set = 0; set < NumBankSets; set++) if (model_state[set] != 0) return 1'b0;
-    return !model_offer_valid;
+    if (!regs.enable) return 1'b1;
+    for (int bank = 0; bank < NumBanks; bank++) if (model_raa[bank] >= regs.raaimt) return 1'b0;
+    return 1'b1;
   endfunction
 
   // Stop activations and serve every request until all sets are idle
@@ -740,6 +779,12 @@ module lmf_rh_track_tb;
   // Write the protected fields, as firmware may only while idle
   task automatic write_regs(rh_regs_t value);
     if (!model_idle()) fail("fields written while not idle");
+    if (regs.enable && !value.enable) fall_cycle = cycle;
+    regs = value;
+  endtask
+
+  // Write the fields whatever the state, as the unit itself allows
+  task automatic force_regs(rh_regs_t value);
     if (regs.enable && !value.enable) fall_cycle = cycle;
     regs = value;
   endtask
@@ -790,6 +835,257 @@ module lmf_rh_track_tb;
     if (count == 0) fail($sformatf("no %s", what));
   endfunction
 
+
+  function automatic void expect_true(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  function automatic int set_on_offer();
+    return int'({manage.rank, manage.bank});
+  endfunction
+
+  function automatic bit states_none();
+    for (int set = 0; set < NumBankSets; set++) begin
+      if (dut.u_count.state[set] != 2'd0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Run one cycle with one planned report
+  task automatic act_once(int bank);
+    plan_act_valid = 1'b1;
+    plan_act_bank  = bank;
+    run_cycle();
+  endtask
+
+  task automatic report_once(ref_kind_e kind, int set);
+    plan_ref_valid = 1'b1;
+    plan_ref_kind  = kind;
+    plan_ref_set   = set;
+    run_cycle();
+  endtask
+
+  // Bring a bank of the set to RAAIMT and wait for the set to turn pending
+  task automatic make_pending(int set);
+    int bank;
+    bank = bank_index(set, 0);
+    for (int count = model_raa[bank]; count < int'(regs.raaimt); count++) act_once(bank);
+    run(3);
+    expect_true(dut.u_count.state[set] == 2'd1, $sformatf("set %0d not pending", set));
+  endtask
+
+  // Take the request on offer and return its set
+  task automatic take_offer(output int set);
+    for (int count = 0; count < 50 && manage_valid !== 1'b1; count++) run_cycle();
+    expect_true(manage_valid === 1'b1, "no request offered to take");
+    set = set_on_offer();
+    plan_ready = 1'b1;
+    run_cycle();
+    plan_ready = 1'b0;
+  endtask
+
+  // Take and report every request until the sets are idle
+  task automatic serve_directed();
+    int set;
+    for (int count = 0; count < 64 && !model_idle(); count++) begin
+      take_offer(set);
+      report_once(RefManage, set);
+      run(1);
+    end
+    run(4);
+    expect_true(model_idle() && idle === 1'b1, "sets not idle after serving the directed case");
+  endtask
+
+  // Check the counts and the operations that follow setting the enable
+  task automatic case_enable_counts();
+    rh_regs_t value;
+    int       operations;
+    $display("lmf_rh_track_tb: counts after setting the enable");
+    drain();
+    value = rh_regs_default();
+    write_regs(value);
+    set_traffic(0, 0, 0, 100, 0, NumBanks, 16, 3, 0);
+    run(10);
+    for (int set = 0; set < NumBankSets; set++) set_takes[set] = 0;
+    value.enable = 1'b1;
+    write_regs(value);
+    #1;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      expect_true(dut.u_count.raa[set_of(bank)][group_of(bank)] == RaaWidth'(CountMax), $sformatf(
+                  "bank %0d count not at the maximum when the enable is set", bank));
+    end
+    expect_true(idle === 1'b0, "idle high in the first cycle with the enable set");
+    run(1);
+    expect_true(bank_hold === '1, "not every bank held in the cycle after the enable was set");
+    drain();
+
+    // Count the decrements of RAAIMT that bring the maximum below RAAIMT
+    operations = 0;
+    for (int count = CountMax; count >= int'(value.raaimt); count -= int'(value.raaimt)) begin
+      operations++;
+    end
+    for (int set = 0; set < NumBankSets; set++) begin
+      expect_true(set_takes[set] == operations, $sformatf(
+                  "set %0d took %0d operations, expected %0d", set, set_takes[set], operations));
+    end
+    $display("lmf_rh_track_tb: %0d management operations per set at RAAIMT %0d", operations,
+             value.raaimt);
+  endtask
+
+  // Keep idle low from a report that leaves a bank at RAAIMT until the set turns pending
+  task automatic case_idle_report();
+    int set;
+    int bank;
+    int taken;
+    $display("lmf_rh_track_tb: idle from a management report to the set turning pending");
+    write_regs(fields(8, 40, 4, 2, 1'b1));
+    drain();
+    directed = 1'b1;
+    set = 2;
+    bank = bank_index(set, 3);
+    for (int count = model_raa[bank]; count < 2 * int'(regs.raaimt); count++) act_once(bank);
+    take_offer(taken);
+    expect_true(taken == set, $sformatf("set %0d taken, expected %0d", taken, set));
+    run(2);
+    expect_true(idle === 1'b0, "idle high with a request taken");
+
+    // Report in cycle t, checked from cycle t + 1
+    report_once(RefManage, set);
+    expect_true(idle === 1'b0 && dut.u_count.state[set] == 2'd2,
+                "idle high or set not taken a cycle after its report");
+    run_cycle();
+    expect_true(dut.u_count.state[set] == 2'd0, "set not NONE two cycles after its report");
+    expect_true(dut.u_count.raa[set][3] == RaaWidth'(regs.raaimt),
+                "count not lowered by RAAIMT two cycles after the report");
+    expect_true(idle === 1'b0, "idle high while a NONE set needs management");
+    run_cycle();
+    expect_true(idle === 1'b0 && dut.u_count.state[set] == 2'd1,
+                "idle high or set not pending three cycles after its report");
+    run_cycle();
+    expect_true(manage_valid === 1'b1 && set_on_offer() == set,
+                "set not offered four cycles after its report");
+
+    // Report again, leaving every count below RAAIMT: idle rises with NONE
+    take_offer(taken);
+    report_once(RefManage, set);
+    expect_true(idle === 1'b0, "idle high a cycle after the last report");
+    run_cycle();
+    expect_true(idle === 1'b1, "idle low two cycles after the last report");
+    directed = 1'b0;
+  endtask
+
+  // Offer every other pending set before any set twice
+  task automatic case_round_robin();
+    int newly[6] = '{4, 2, 5, 3, 6, 4};
+    int waiting[$];
+    int order[$];
+    int taken;
+    bit seen[NumBankSets];
+    $display("lmf_rh_track_tb: round robin from the set taken");
+    directed = 1'b1;
+
+    // Leave the pointer at set 2 and set 0 on offer
+    make_pending(2);
+    take_offer(taken);
+    expect_true(taken == 2, $sformatf("set %0d taken, expected 2", taken));
+    report_once(RefManage, 2);
+    run(2);
+    make_pending(0);
+    make_pending(3);
+    make_pending(1);
+    make_pending(7);
+    expect_true(manage_valid === 1'b1 && set_on_offer() == 0, "set 0 not on offer");
+
+    // Turn one set pending before each take, as soon as it is NONE
+    taken = -1;
+    for (int step = 0; step < 2 * NumBankSets && taken != 7; step++) begin
+      if (step < 6) waiting.push_back(newly[step]);
+      for (int index = 0; index < waiting.size();) begin
+        if (model_state[waiting[index]] == 0) begin
+          make_pending(waiting[index]);
+          waiting.delete(index);
+        end else begin
+          index++;
+        end
+      end
+      take_offer(taken);
+      if (taken != 7) begin
+        order.push_back(taken);
+        report_once(RefManage, taken);
+        run(1);
+      end
+    end
+    $display("lmf_rh_track_tb: %0d takes of other sets before set 7: %p", order.size(), order);
+    expect_true(taken == 7, "set 7 never taken");
+    expect_true(order.size() <= NumBankSets - 1, $sformatf(
+                "set 7 offered after %0d takes of other sets", order.size()));
+    foreach (order[index]) begin
+      expect_true(!seen[order[index]], $sformatf("set %0d offered twice before set 7", order[index]
+                  ));
+      seen[order[index]] = 1'b1;
+    end
+    report_once(RefManage, 7);
+    serve_directed();
+    directed = 1'b0;
+  endtask
+
+  // Clear the enable with one set taken and one pending, an activation
+  // reported in the cycle of the clearing write
+  task automatic case_enable_clear(bit take_at_clear);
+    rh_regs_t value;
+    int       taken;
+    int       late_bank;
+    $display("lmf_rh_track_tb: enable cleared with requests pending and taken, take %0d",
+             take_at_clear);
+    directed = 1'b1;
+    make_pending(1);
+    take_offer(taken);
+    expect_true(taken == 1, $sformatf("set %0d taken, expected 1", taken));
+    make_pending(5);
+    make_pending(6);
+    expect_true(manage_valid === 1'b1 && set_on_offer() == 5, "set 5 not on offer");
+    expect_true(dut.u_count.state[1] == 2'd2, "set 1 not taken");
+    late_bank = bank_index(3, 1);
+    for (int count = model_raa[late_bank]; count < int'(regs.raaimt) - 1; count++) begin
+      act_once(late_bank);
+    end
+    run(3);
+
+    // The write's cycle w reports the activation that reaches RAAIMT
+    act_once(late_bank);
+    value = regs;
+    value.enable = 1'b0;
+    force_regs(value);
+    plan_ready = take_at_clear;
+    report_once(RefManage, 1);
+    plan_ready = 1'b0;
+    expect_true(manage_valid === 1'b0, "request still offered a cycle after the enable was clear");
+    expect_true(request_taken === take_at_clear, "request_taken wrong after a take at the clear");
+    expect_true(states_none(), "request state kept a cycle after the enable was clear");
+    expect_true(idle === 1'b1, "idle low with the enable clear and every set NONE");
+
+    // Reports with the enable clear change nothing and raise no error
+    for (int count = 0; count < 24; count++) begin
+      case (count % 4)
+        0: act_once(late_bank);
+        1: report_once(RefManage, 5);
+        2: report_once(RefManage, 1);
+        default: report_once(RefManage, 6);
+      endcase
+      expect_true(manage_valid === 1'b0 && idle === 1'b1 && states_none(),
+                  "request offered or state left NONE with the enable clear");
+      expect_true(manage_error === 1'b0, "management error with the enable clear");
+      expect_true(bank_hold === '0, "bank held with the enable clear");
+    end
+
+    // Set the enable again and serve the requests of every set
+    write_regs(fields(256, 300, 16, 2, 1'b1));
+    directed = 1'b0;
+    set_traffic(0, 0, 0, 100, 0, NumBanks, 16, 3, 0);
+    drain();
+  endtask
+
   initial begin
     rh_regs_t value;
     int       raaimt;
@@ -798,6 +1094,10 @@ module lmf_rh_track_tb;
     errors = 0;
     checks = 0;
     cycling = 1'b0;
+    directed = 1'b0;
+    plan_act_valid = 1'b0;
+    plan_ref_valid = 1'b0;
+    plan_ready = 1'b0;
     manage_ready = 1'b0;
     be_act_valid = 1'b0;
     be_ref_valid = 1'b0;
@@ -870,6 +1170,17 @@ module lmf_rh_track_tb;
         enable_with_traffic++;
       end
 
+      // Clear the enable in mid-stream, with requests pending and taken
+      if (phase == 17) begin
+        value = regs;
+        value.enable = 1'b0;
+        force_regs(value);
+        run(200);
+        value.enable = 1'b1;
+        write_regs(value);
+        enable_with_traffic++;
+      end
+
       // Reset in the middle of the stream
       if (phase == 13 || phase == 20) begin
         set_traffic(100, 0, 0, 0, 0, 8, 6, 0, 0);
@@ -887,6 +1198,14 @@ module lmf_rh_track_tb;
         write_regs(fields(12, 30, 6, 2, 1'b1));
       end
     end
+
+    // Directed cases of the enable, idle and round-robin rules
+    drain();
+    case_enable_counts();
+    case_idle_report();
+    case_round_robin();
+    case_enable_clear(1'b0);
+    case_enable_clear(1'b1);
 
     // One bank cycling through 16 rows with 8 entries
     $display("lmf_rh_track_tb: 16 rows cycling in one bank");
