@@ -22,19 +22,16 @@ module lmf_csr_rh
   logic [NumSubch-1:0][CountWidth-1:0] request_count;
   logic [NumSubch-1:0][CountWidth-1:0] hold_count;
 
-  // Count up to the top value and stay there
+  // Count, wrapping at the top value
+  // Software reads a counter twice and takes the difference modulo 2^16.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_count <= '0;
       hold_count    <= '0;
     end else begin
       for (int subch = 0; subch < NumSubch; subch++) begin
-        if (request_taken[subch] && request_count[subch] != '1) begin
-          request_count[subch] <= request_count[subch] + 1'b1;
-        end
-        if (held_any[subch] && hold_count[subch] != '1) begin
-          hold_count[subch] <= hold_count[subch] + 1'b1;
-        end
+        request_count[subch] <= request_count[subch] + CountWidth'(request_taken[subch]);
+        hold_count[subch]    <= hold_count[subch] + CountWidth'(held_any[subch]);
       end
     end
   end
@@ -44,32 +41,27 @@ module lmf_csr_rh
 
   // Assertions
 `ifndef SYNTHESIS
-  default clocking @(posedge clk);
-  endclocking
+  logic [NumSubch-1:0][CountWidth-1:0] request_expected;
+  logic [NumSubch-1:0][CountWidth-1:0] hold_expected;
 
-  default disable iff (!rst_n);
-
-  for (genvar subch = 0; subch < NumSubch; subch++) begin : g_count_check
-    requests_saturate :
-    assert property (request_count[subch] == '1 |=> request_count[subch] == '1);
-
-    requests_step :
-    assert property (request_count[subch] != '1 |=> request_count[subch] == $past(
-        request_count[subch]
-    ) + CountWidth'($past(
-        request_taken[subch]
-    )));
-
-    hold_saturate :
-    assert property (hold_count[subch] == '1 |=> hold_count[subch] == '1);
-
-    hold_step :
-    assert property (hold_count[subch] != '1 |=> hold_count[subch] == $past(
-        hold_count[subch]
-    ) + CountWidth'($past(
-        held_any[subch]
-    )));
+  always_ff @(posedge clk) begin
+    for (int subch = 0; subch < NumSubch; subch++) begin
+      request_expected[subch] <= request_count[subch] + CountWidth'(request_taken[subch]);
+      hold_expected[subch]    <= hold_count[subch] + CountWidth'(held_any[subch]);
+    end
   end
+
+  logic checked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) checked <= 1'b0;
+    else checked <= 1'b1;
+  end
+
+  counts_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    checked |-> request_count == request_expected && hold_count == hold_expected)
+  else $error("activation tracking counters stepped by more than their inputs");
 `endif
 
 endmodule

@@ -69,6 +69,7 @@ module lmf_sched_tb #(
       .raw_blocked_reads (raw_blocked_reads),
       .entry_due         (entry_due),
       .entry_admitted_due(entry_admitted_due),
+      .bank_hold         ('0),
       .lookup_set        (lookup_set),
       .be_open           (be_open),
       .be_cmd_credit     (be_cmd_credit),
