@@ -778,9 +778,10 @@ when the back end's bank events are current for the bank at the time it
 performs each such row hit.
 
 Program RAAMMT at least 25 + H below the activation limit of the DRAM (its
-own RAAMMT), where H is the bound that your back end gives. The bound on the
-back end's response time in Coherent wait keeps a bank under the requirements'
-saturated case from reaching RAAMMT at all.
+own RAAMMT), where H is the bound that your back end gives. Once IDLE has risen
+after ENABLE was set (Quiesce and IDLE), the bound on the back end's response
+time in Coherent wait keeps a bank under the requirements' saturated case from
+reaching RAAMMT at all.
 
 Coherent wait
 ~~~~~~~~~~~~~
@@ -799,7 +800,9 @@ following hold in its subchannel:
 - The count of the request's bank stays below RAAMMT through the wait, so the
   activation hold holds nothing ahead of the request. The back end's response
   time ensures this in the case below when RAAIMT and RAAMMT keep their reset
-  values (Management requests and the saturated case, below).
+  values and IDLE has risen since ENABLE was last set (Management requests and
+  the saturated case, below). From the setting of ENABLE until IDLE rises,
+  banks are held (Activation tracking, Counts) and the bound does not apply.
 - ``bank_queue_max`` is at most 3, ``wait_limit`` is at least 256 and the QoS
   latency limits are off (all three hold at reset).
 
@@ -922,8 +925,9 @@ worst a row miss, which holds the bank for t_miss = 16 cycles, so the bank
 takes at most one activation per 16 cycles. The coherent reads to other rows
 each open a row, and the AXI row hit picked after one of them opens the AXI
 row again, so at most 88 activations fall into one t_REFI of 1,404 cycles.
-Let the count reach RAAIMT (64 at reset) in report cycle t, so that the set is
-pending from cycle t + 3. At most 7 other sets are taken before it, and the
+When IDLE has risen after ENABLE was set, every count is below RAAIMT and no
+request is pending or taken. Let the count reach RAAIMT (64 at reset) in
+report cycle t, so that the set is pending from cycle t + 3. At most 7 other sets are taken before it, and the
 back end takes each offer within 8 cycles, so its request is taken within
 8 x (8 + 1) = 72 cycles after that. The back end reports the operation within
 768 cycles of the take (Back-end interface, Management requests). The report
@@ -965,15 +969,23 @@ Counts
 
 Counts change only while RH_CTRL.ENABLE is set, and a report of cycle t
 counts only when ENABLE is set in cycle t. The clock edge at which a write
-sets ENABLE (from 0) loads every count with RAAMMT, empties every
-tracker entry, clears every pending adjustment and sets every request state
-to NONE. The block cannot know how many activations the DRAM counted while
-tracking was off or before a reset of the block alone, so it starts from the
-worst case: every set asks for management at once and its banks are held
-until the operations bring the counts down. With the reset values (RAAMMT =
-3 x RAAIMT) each set needs three management operations. ENABLE is protected
-and is set only under QUIESCE with IDLE, and IDLE stays low until every set
-is done (Quiesce and IDLE), so set ENABLE as the last protected write.
+sets ENABLE (from 0) loads every count with 1,023, the largest count, empties
+every tracker entry and clears every pending adjustment. Every request state
+is NONE then (Management requests). The block cannot know how many
+activations the DRAM holds. After a reset of the block alone a bank can be
+at up to RAAMMT + 25 + H (Scheduling, Activation margin), and after a period
+with ENABLE clear at any count, so the block starts from the largest.
+
+Every set therefore needs management from the first cycle with ENABLE set,
+and every bank is held from the third cycle after the edge (Scheduling,
+Activation hold) until management brings its count below RAAMMT. A set needs
+management until every bank of it is below RAAIMT. Each operation subtracts
+RAAIMT, so with the reset values a set needs 15 operations (1,023 - 15 x 64 =
+63), fewer when refreshes come in between, and one more when its banks take
+activations meanwhile from commands that the back end still held. ENABLE is
+protected and is set only under QUIESCE with IDLE, and IDLE stays low until
+every set is done (Quiesce and IDLE). Set ENABLE as the last protected write,
+and poll IDLE again before you clear QUIESCE.
 
 A report on ``be_act`` or ``be_ref`` in cycle t is registered at the end of
 cycle t, and the counts of cycle t + 2 include it. With raa_b(c) the count of
@@ -1000,34 +1012,55 @@ changes at the end of a cycle:
 - PENDING to TAKEN at the end of the cycle in which the set's request is
   offered and ``manage_ready`` is high (the take).
 - TAKEN to NONE at the end of cycle t + 1 for a RefManage report of the set
-  in cycle t. The report is accepted when the set is TAKEN in cycle t + 1.
+  in cycle t. The report is accepted when ENABLE is set in cycle t and the
+  set is TAKEN in cycle t + 1.
+- Any state to NONE at the end of every cycle in which ENABLE is clear. This
+  wins over the changes above, so no state leaves NONE while ENABLE is clear.
 
 A set stays PENDING until it is taken, even when refreshes bring its counts
 below RAAIMT first. A set therefore has at most one request taken and not
-yet reported. A RefManage report whose set is not TAKEN in cycle t + 1 is not
-accepted. It changes no count and no tracker state, and it sets
-ERR_STATUS.MANAGE when the subchannel is open in cycle t, that is, when the
-block has seen ``be_idle`` high for it in a cycle after reset and before t
-(Clock and reset). With ENABLE clear no state leaves NONE.
+yet reported.
+
+A report of cycle t is ignored when ENABLE is clear in cycle t or the
+subchannel is not open in cycle t, that is, when the block has not seen
+``be_idle`` high for it in a cycle after reset and before t (Clock and
+reset). It then changes nothing and sets no error. Otherwise a RefManage
+report whose set is not TAKEN in cycle t + 1 is not accepted. It changes no
+count and no tracker state, and it sets ERR_STATUS.MANAGE at the edge that
+ends cycle t + 2, so a read whose access phase begins in cycle t + 3 or later
+sees the bit, and ``irq`` follows in cycle t + 3 when the bit is enabled.
+
+Clearing ENABLE drops every request. Let the write that clears it take effect
+at the edge that ends cycle w, so that ENABLE reads clear from cycle w + 1.
+Every state is NONE from cycle w + 2, and ``manage_valid`` is low from cycle
+w + 1. The write was accepted with IDLE high in its first access cycle, w - 1,
+so no set was PENDING or needed management then. A set can still turn
+PENDING at the edge that ends cycle w, from an ACT that the back end reports
+late for a command it still held, but it is NONE again from w + 2 and is never
+offered.
 
 The block offers one request at a time per subchannel, from an offer
 register. The offer register loads at the end of a cycle in which no offer
 is valid or the offer is taken, with the first PENDING set of that cycle in
-round-robin order after the last set taken, leaving out a set taken in that
-cycle. After a take in cycle c the next offer is therefore valid from cycle
-c + 1 when a set other than the one taken is PENDING in cycle c. A set that
-turns PENDING at the end of cycle c while nothing is offered is offered from
-cycle c + 2. An ACT report in cycle t that brings a bank to RAAIMT makes its
-set PENDING from cycle t + 3 and offered from cycle t + 4 at the earliest.
-After reset the last set taken is set 7, so set 0 comes first, and the last
-set taken is kept while ENABLE is clear. ``manage_valid`` and ``manage`` stay unchanged while the offer
-is valid and not taken.
+round-robin order. With a take in that cycle the search starts at the set
+after the one taken, which is left out, and without a take it starts at the
+set after the last set taken. After a take in cycle c the next offer is
+therefore valid from cycle c + 1 when a set other than the one taken is
+PENDING in cycle c. A set that turns PENDING at the end of cycle c while
+nothing is offered is offered from cycle c + 2. An ACT report in cycle t that
+brings a bank to RAAIMT makes its set PENDING from cycle t + 3 and offered
+from cycle t + 4 at the earliest. At the end of every cycle in which ENABLE
+is clear the offer register is emptied instead. After reset the last set
+taken is set 7, so set 0 comes first, and the last set taken is kept while
+ENABLE is clear. ``manage_valid`` and ``manage`` stay unchanged while the
+offer is valid and not taken, as long as ENABLE is set.
 
-Because the order starts after the last set taken, a set that is PENDING is
-offered after at most 7 takes of other sets, each other set at most once, and
-its offer is valid in the cycle after the last of those takes. With a back
-end that takes each offer within T cycles, a set is taken within
-8 x (T + 1) cycles of turning PENDING.
+Because each search starts after the set just taken, every other PENDING set
+is offered before a set is offered twice. A set that is PENDING is offered
+after at most 7 takes of other sets, each other set at most once, and its
+offer is valid in the cycle after the last of those takes. With a back end
+that takes each offer within T cycles, a set is taken within 8 x (T + 1)
+cycles of turning PENDING.
 
 The request names the set (``manage.rank``, ``manage.bank``) and, for each
 bank group g, an aggressor row ``manage.row[g]`` of bank (rank, g, bank) with
@@ -1094,9 +1127,11 @@ every row. For a bank b and a row r, let
   lowest count of b otherwise.
 
 Then n_r - S_r <= est(r) holds for every row r of every bank after every
-update, as long as no count of the bank has reached 1,023 since ENABLE was
-set. Counts saturate and never wrap. The state after the update of the ACT
-reports up to cycle c is the tracker state of cycle c + 4.
+update, as long as no tracker count of the bank (the count of an entry) has
+reached 1,023 since ENABLE was set. The activation counts, which start at
+1,023, play no part here. Tracker counts saturate and never wrap. The state
+after the update of the ACT reports up to cycle c is the tracker state of
+cycle c + 4.
 
 A row is named only as its bank's highest entry, and only when its count
 leads the bank's lowest count by at least ROW_MIN. A bank that names no row
@@ -1105,9 +1140,14 @@ every row. The counts of the examples below stay small, because each
 management operation takes the lowest count off:
 
 - One row hammered (single-sided). The row leads by ROW_MIN after ROW_MIN
-  activations and is named in every request.
+  activations and is named in every request whose offer is loaded while the
+  bank has no adjustment pending. An offer loaded while the adjustment is
+  pending names no row. That happens when the report of cycle t leaves the
+  set needing management, so that it turns PENDING again and can be offered
+  from cycle t + 4, before the bank's next ACT has reached the tracker state.
 - Two rows hammered in turn (double-sided). Each request names the one
-  leading, whose count is then set to 0, so the two are named in turn.
+  leading, whose count is then set to 0, so the two are named in turn (with
+  the same exception).
 - Nine, or sixteen, rows activated in a fixed cycle. Every ACT misses and
   replaces the entry with the lowest count, the counts of the bank stay
   within 1 of each other and no row leads by ROW_MIN, so the bank gets plain
@@ -1120,10 +1160,11 @@ The tracker does not guarantee the following:
   and gets plain RFMs, which is the intended outcome.
 - That a named row was activated ROW_MIN times more than any other. A count
   can overstate its row by the lowest count at which the row entered.
-- Anything for a bank once one of its counts has reached 1,023. Counts stay
-  small while the bank's set gets management operations. A set whose counts
-  refreshes keep below RAAIMT gets none, and then its tracker counts grow
-  until ENABLE is set again (a single row saturates after 1,023 activations).
+- Anything for a bank once one of its tracker counts has reached 1,023.
+  Tracker counts stay small while the bank's set gets management operations.
+  A set whose activation counts refreshes keep below RAAIMT gets none, and
+  then its tracker counts grow until ENABLE is set again (a single row
+  saturates after 1,023 activations).
 
 Back-end interface
 ------------------
@@ -1306,10 +1347,12 @@ subchannel until the subchannel opens (Clock and reset), so a RefManage report
 of a request taken before the reset raises no error then. The back end must
 perform and report, or drop, every management request it took before it
 raises ``be_idle``, as it does for commands. A RefManage report after the
-subchannel opens that finds no request taken sets ERR_STATUS.MANAGE.
-``manage_valid`` is low in reset and while ENABLE is clear. Counting starts
-when firmware sets ENABLE, at RAAMMT (Activation tracking, Counts), so set it
-in the first quiesce after reset, before the masters send traffic.
+subchannel opens, with ENABLE set, that finds no request taken sets
+ERR_STATUS.MANAGE. ``manage_valid`` is low in reset and from the first cycle
+in which ENABLE reads clear. Counting starts when firmware sets ENABLE, at
+1,023 (Activation tracking, Counts), so set it in the first quiesce after
+reset, before the masters send traffic, and poll IDLE before you clear
+QUIESCE.
 
 Coherent port
 -------------
@@ -1412,11 +1455,13 @@ Quiesce and IDLE
 Firmware sets CTRL.QUIESCE, polls STATUS.IDLE, rewrites the protected registers
 and clears QUIESCE. IDLE is high when no AXI transaction or coherent request is
 outstanding, both pools, forward buffers and the ROB are empty, the block
-holds all 32 coherent credits (always true in the min build), and the
-request state of every bank set of both subchannels is NONE (Activation
-tracking, Management requests). A write to a
-protected register outside QUIESCE with IDLE, or with an illegal value, is
-refused with PSLVERR, changes nothing and sets a sticky error bit.
+holds all 32 coherent credits (always true in the min build), and
+activation tracking is idle in both subchannels. Tracking is idle in cycle c
+when the request state of every bank set is NONE and, if ENABLE is set in
+cycle c, no bank's count is at or above RAAIMT in cycle c (Activation
+tracking). A write to a protected register outside QUIESCE with IDLE, or with
+an illegal value, is refused with PSLVERR, changes nothing and sets a sticky
+error bit.
 
 While QUIESCE is set the AXI ports take no new AW, and they take AR only
 while some port holds an accepted write whose W data is incomplete (AXI
@@ -1425,14 +1470,21 @@ therefore stays low until that data has arrived and every request has
 completed.
 
 A management request that is pending or taken keeps IDLE low until the back
-end has performed and reported it, so no request is offered or outstanding
-when you change the tracking fields. Setting RH_CTRL.ENABLE makes every set
-PENDING (Activation tracking, Counts), and lowering RAAIMT can make sets
-PENDING. IDLE is then low from the second cycle after the edge at which the
-write takes effect, so the next APB transfer already sees it low, and it
-rises again once the back end has performed the requests. Write RH_CTRL last, or poll
-IDLE again before the next protected write. Clearing ENABLE stops new
-requests only, and none is pending then.
+end has performed and reported it, and so does a bank at or above RAAIMT
+whose set is NONE, as in the cycle in which a report that leaves the set
+needing management brings it back to NONE. No request is therefore offered
+or outstanding when you change the tracking fields.
+
+Setting RH_CTRL.ENABLE loads every count with 1,023 (Activation tracking,
+Counts), and lowering RAAIMT while ENABLE is set can put counts at or above
+it. IDLE is then low from the first cycle after the edge at which the write
+takes effect, so the next APB transfer already sees it low, and it rises
+again once the back end has performed the operations that bring every count
+below RAAIMT. Until then every bank whose count is at or above RAAMMT is
+held, which after setting ENABLE is every bank. Write RH_CTRL last, and after
+setting ENABLE poll IDLE again before you clear QUIESCE or write another
+protected register. Clearing ENABLE drops every request and every hold
+(Activation tracking, Management requests).
 
 Performance targets
 -------------------

@@ -700,19 +700,31 @@ Activation tracking
   and loads the result at the edge that ends t + 1, so the counts of t + 2
   include the report. The same edge moves a TAKEN set to NONE for an accepted
   RefManage report, sets the adjustment flags of its 8 banks, and registers
-  ``manage_error`` for a report that is not accepted and came while
-  ``be_open`` was high. The error pulse is the only effect of a report
-  before the subchannel opens, because ENABLE is clear then. While ENABLE is
-  clear every count is loaded with RAAMMT at every edge, the pipeline is
-  emptied and the written and adjustment flags are cleared, so the first
-  cycle with ENABLE set starts from the state that the interface
-  specification gives. The round-robin pointer resets to set 7 and keeps its
-  value while ENABLE is clear.
+  ``manage_error`` for a report that is not accepted and came while ENABLE
+  and ``be_open`` were both high. The error pulse is high in t + 2, and the
+  CSR sets ERR_STATUS.MANAGE at the edge that ends it. A report before the
+  subchannel opens has no effect, because ``be_open`` is low then and ENABLE
+  is clear too (it resets clear and can be written only once the ports are
+  open).
+
+  At every edge that ends a cycle with ENABLE clear, every count is loaded
+  with 1,023, every request state with NONE and ``manage_valid`` with 0, the
+  pipeline is emptied and the written and adjustment flags are cleared. The
+  first cycle with ENABLE set therefore starts from the state that the
+  interface specification gives. The round-robin pointer resets to set 7 and
+  keeps its value while ENABLE is clear.
 
   ``bank_hold[b]`` is loaded at every edge with ENABLE AND (count >=
-  RAAMMT), so it holds the compare of cycle c - 1 in cycle c, as the
-  interface specification defines the hold. The compare is flop to flop.
-  ``held_any`` is the OR of ``bank_hold``.
+  RAAMMT), so it holds the compare of cycle c - 1 in cycle c. The scheduler
+  registers it once more (Activation hold, below), which gives the hold at
+  qualify in cycle c from the compare of cycle c - 2, as the interface
+  specification defines it. The compare is flop to flop. ``held_any`` is the
+  OR of ``bank_hold``, a flop of its own, so ``held_any`` in cycle c - 1 tells
+  that some bank is held at qualify in cycle c. The CSR counts it into
+  RH_HOLD at the edge that ends c - 1, which is why a read in cycle c already
+  includes the hold of cycle c. ``request_taken`` is registered, high in the
+  cycle after the take, and counted into RH_REQUESTS at the edge that ends
+  that cycle. Both counters wrap.
 
 Management requests
   Each set has two bits of request state in flops. A set moves from NONE to
@@ -722,19 +734,27 @@ Management requests
 
   The offer register holds the set, the 8 rows and the 8 row-valid bits,
   and ``manage_valid``. At the edge that ends a cycle in which it holds no
-  valid offer, or the offer is taken, it loads the first PENDING set after
-  the pointer, in a round robin of 8, with the set taken in that cycle left
-  out. A take moves the pointer to the taken set, moves the set to TAKEN and
-  pulses ``request_taken``. The load names the rows of the chosen set from
+  valid offer, or the offer is taken, it loads the first PENDING set in a
+  round robin of 8. The search starts after the set on offer when an offer
+  is valid, which is then the set being taken, and after the pointer (the
+  last set taken) otherwise. The set on offer is left out, so the choice does
+  not wait for ``manage_ready``. A take moves the pointer to the taken set at
+  the same edge, moves the set to TAKEN and pulses ``request_taken`` in the
+  next cycle. The load names the rows of the chosen set from
   the tracker flops of its 8 banks in the same cycle: an 8-to-1 select of
   each bank group's highest row and count, lowest count and flags by the
   chosen set, then a 10-bit subtract and compare against ROW_MIN. The select
   depends on the round-robin result, which makes this the unit's longest
   path, and it ends in the offer register. At the take, each bank of the
   set copies its named row and row-valid bit into per-bank flops, which the
-  adjustment later uses. ``idle`` is high while every set is NONE. It comes
-  from the state flops, so a write that makes sets PENDING lowers it from the
-  second cycle after the write, in time for the next APB transfer.
+  adjustment later uses. ``idle`` is high while every set is NONE and,
+  while ENABLE is set, no bank's compare against RAAIMT is high. It comes
+  from the state and count flops and the register fields with no further
+  flop, so a write that sets ENABLE or lowers RAAIMT to a count lowers it
+  from the first cycle after the write's edge, in time for the next APB
+  transfer. The count term covers the cycle in which a set is back to NONE
+  after its report while a bank still needs management, before the set turns
+  PENDING again.
 
 Aggressor tracker
   The trackers of a subchannel are 64 words, one per bank, in one
@@ -789,6 +809,13 @@ Activation hold
   The scheduler registers ``bank_hold`` once more per pool entry
   (``lmf_sched_hold``), so that qualify reads one flop per entry and no 64-to-1
   select lands on the path into the mode unit's count of pickable writes. At
+  the edge that ends the cycle in which ``alloc`` names an entry, the entry's
+  hold flop is loaded from ``bank_hold`` of the bank of the request that
+  ``alloc`` holds, because the entry's stored bank is still that of its last
+  occupant until that edge. At every other edge it is loaded from the
+  entry's stored bank. In the cycle in which ``alloc`` names the entry,
+  qualify reads a registered copy of ``bank_hold`` selected by ``alloc``'s
+  bank, which has the same age as the entry flops. At
   qualify it forms ``act_held`` per entry: the entry's registered hold bit AND
   NOT the entry's row-hit bit AND NOT forwarded. The row-hit bit is the one that the
   row-hit tier uses. ``act_held`` joins ``due_held`` wherever the latter

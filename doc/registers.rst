@@ -117,10 +117,12 @@ OCC0/1     30:24  WR         Pool entries of the AXI write class
 =========  =====  =========  =======================================================
 
 IDLE is high when no AXI transaction or coherent request is outstanding, both
-pools, both forward buffers and the ROB are empty, and the block holds all 32
-coherent credits. The credit term is always true in the min build. STATUS,
-OCC0 and OCC1 have no reset value of their own because they show the state of
-the other units.
+pools, both forward buffers and the ROB are empty, the block holds all 32
+coherent credits, and in both subchannels every bank set's management request
+state is NONE and, while RH_CTRL.ENABLE is set, no bank's activation count is
+at or above RAAIMT (interface specification, Quiesce and IDLE). The credit
+term is always true in the min build. STATUS, OCC0 and OCC1 have no reset
+value of their own because they show the state of the other units.
 
 Address map
 -----------
@@ -249,7 +251,7 @@ Register      Bits   Field        Meaning
 ============  =====  ===========  ===================================================
 RH_CTRL       0      ENABLE       Count activations, send management requests and
                                   hold banks at RAAMMT. Setting it starts every
-                                  count at RAAMMT
+                                  count at 1,023
 RH_CTRL       1      NAME_ENABLE  Name aggressor rows in management requests
 RH_RAA        9:0    RAAIMT       Count at which a bank's set needs management, and
                                   the decrement of one management operation
@@ -265,24 +267,39 @@ RH_HOLD       31:16  SUBCH1       Cycles in which any bank of subchannel 1 was h
 ============  =====  ===========  ===================================================
 
 RH_REQUESTS counts one per take (``manage_valid`` and ``manage_ready`` high in
-one cycle), and RH_HOLD counts every cycle in which the activation hold holds
-any bank of the subchannel, whether or not an entry of that bank waits. Both
-counters stop at 0xFFFF and clear only at reset, so read them twice and
-take the difference to measure an interval.
+one cycle). A take in cycle c is counted at the edge that ends cycle c + 1, so
+a read whose access phase begins in cycle c + 2 or later includes it. RH_HOLD
+counts every cycle in which the activation hold holds some bank of the
+subchannel (interface specification, Scheduling, Activation hold), whether or
+not an entry of that bank waits. The hold of cycle c follows from the counts
+of cycle c - 2, and the held cycle c is counted at the edge that ends cycle
+c - 1, so a read whose access phase begins in cycle r includes every held
+cycle up to and including r.
+
+Both counters wrap from 0xFFFF to 0 and clear only at reset, not when ENABLE
+changes. To measure an interval, read a counter twice and take the difference
+modulo 2^16. It is exact while fewer than 65,536 takes or held cycles fall
+between the two reads.
 
 Program RAAIMT and RAAMMT from the DRAM's own thresholds. RAAMMT must sit
 below the DRAM's limit by the activation margin of the interface
 specification (Scheduling, Activation hold), 25 activations plus what your
 back end adds. REF_DEC is the amount by which one refresh of the bank lowers
-the DRAM's own count. A REF_DEC at least as large as the activations that a
-bank takes per refresh interval keeps the count below RAAIMT, so the set gets
-no management operations and its tracker is not adjusted.
+the DRAM's own count. When a bank takes fewer activations per refresh
+interval than RAAIMT, and no more than REF_DEC, its count stays below RAAIMT
+once a refresh has brought it to zero, so its set gets no management
+operations and its tracker is not adjusted. REF_DEC alone is not enough. With
+88 activations per interval and a REF_DEC of 88, the count still climbs from 0
+to 88 between two refreshes and passes a RAAIMT of 64.
 
-With ENABLE clear, activation and refresh reports change nothing, no request
-is offered and no bank is held. Write the thresholds before ENABLE: setting
-ENABLE, or lowering RAAIMT below a count, makes sets PENDING, which keeps
-STATUS.IDLE low until the back end has performed the requests (interface
-specification, Quiesce and IDLE).
+With ENABLE clear, activation and refresh reports change nothing, a
+RefManage report sets no error, no request is offered and no bank is held.
+Write the thresholds before ENABLE. Setting ENABLE loads every count with
+1,023, and lowering RAAIMT while ENABLE is set can leave counts at or above
+the new value. Either keeps STATUS.IDLE low until the back end has performed
+the operations that bring every count below RAAIMT, and after setting ENABLE
+every bank is held until then, so poll IDLE again before you clear QUIESCE
+(interface specification, Quiesce and IDLE).
 
 Reprogramming the block
 -----------------------
@@ -401,7 +418,8 @@ Bit   Name        Set by
 6     REFUSED     A refused write to a protected register
 7     UNMAPPED    An APB access to an offset that the map does not list
 8     MANAGE      A RefManage report on ``be_ref`` for a set that has no
-                  management request taken, once the subchannel is open
+                  management request taken, while RH_CTRL.ENABLE is set
+                  and once the subchannel is open
 ====  ==========  ========================================================
 
 The ``irq`` output is a level. It is high while any ERR_STATUS bit is set
