@@ -834,3 +834,222 @@ one place per port.
      - A bank starts with no last-served port and port 0 first in turn. The
        first port to take the last place starts a run of 1.
      - ``bank_turn`` (first phase)
+
+Review of row-hammer activation tracking
+----------------------------------------
+
+Activation tracking was first reviewed as a plan, together with other changes
+to the block, and four of that review's faults concern it. They come first
+below. The specification was then given to one more reviewer with no part in
+it, who worked cases through the interface, register and microarchitecture
+specifications and found the twelve faults that follow. Each is fixed in the
+specification, and the RTL, the reference model and the bench follow it. The
+rows are numbered on from the 74 faults of the tables above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 75
+     - The coherent bound left about 132 cycles for refresh in one wait. With
+       the saturated bank hammered, an all-bank refresh (120 cycles) and then
+       a management operation of the coherent request's set (47 cycles) give
+       a wait of 291 cycles, and the activation hold adds more while AXI row
+       hits admitted later keep the bank.
+     - critical
+     - Management operations count in the refresh allowance of the wait
+       (t_RFM = 47), and the back end spaces the operations of a set. It
+       takes an offer within 8 cycles and reports the operation within 768
+       cycles of the take, so in the saturated case a count stays at or
+       below 117, under RAAMMT (192).
+     - ``coh_latency_rh`` (ten seeds): every coherent wait at most 256
+       cycles and no bank at RAAMMT
+   * - 76
+     - One bank activates 16 rows in a fixed cycle, with 8 tracker entries,
+       RAAIMT 32 and REF_DEC 16. Every activation misses, the newest row is
+       always the highest entry and every request falls at the same phase, so
+       2 of the 16 rows are named in 160,000 activations and the other 14
+       take 10,000 each unnamed. The counts never fall and overflow within
+       about 0.1 s.
+     - critical
+     - A row is named only when its count leads the bank's lowest by
+       ROW_MIN, and the set otherwise gets a plain RFM. Each management
+       operation takes the lowest count off every entry at the bank's next
+       ACT and sets the named row's entry to 0. The interface specification
+       states what the tracker guarantees and what it does not.
+     - ``rh_cycle``, with every row checked against the guarantee by the
+       reference model; ``rh_rows`` (8, 9 and 16 rows), ``rh_single``,
+       ``rh_double``; tracker unit bench (``make unit``, 16-row cycle and
+       saturation)
+   * - 77
+     - A bank is at RAAMMT - 1 with its set's request taken when the block
+       alone is reset. Counts restarted at 0, so the bank could take nearly
+       twice the DRAM's limit before it was held, and the report of the old
+       request set the error bit. Setting ENABLE after a period with it clear
+       undercounted the same way.
+     - critical
+     - Setting ENABLE loads every count with the largest count (first
+       RAAMMT, then 1,023 after row 80). Reports are ignored until the
+       subchannel opens after reset, and a tracker word reads as empty until
+       it is written after ENABLE was set.
+     - ``rh_reset`` (reset in mid-hammering with a request taken, and ENABLE
+       set after traffic, with the bench's exact activation counts); tracker
+       unit bench (``make unit``, reset in the stream)
+   * - 78
+     - A set's management request is pending and the back end delays it.
+       Firmware sets QUIESCE, IDLE rises, and clearing ENABLE withdraws the
+       offer before it is taken, or the later report finds no request and
+       sets the error bit.
+     - major
+     - IDLE requires every set's request state to be NONE, so no request is
+       pending or taken when a tracking field changes.
+     - ``rh_quiesce`` (QUIESCE with a request pending and with one taken,
+       then ENABLE cleared)
+   * - 79
+     - ENABLE and QUIESCE are set, the pools are empty, and the back end
+       still holds a posted write to bank b of set s, whose count is 63
+       (RAAIMT 64). Firmware clears ENABLE, and the write's ACT is reported
+       just before or in the write's setup cycle. Set s turns PENDING at the
+       end of the access phase, and with ENABLE clear nothing offers or takes
+       it again. IDLE stays low for good and every protected write is
+       refused, including the one that sets ENABLE, the only write that
+       cleared the states.
+     - critical
+     - At the edge that ends every cycle with ENABLE clear, every request
+       state becomes NONE and the offer register is emptied, so no state
+       leaves NONE while ENABLE is clear. With ENABLE cleared at the edge
+       that ends cycle w, ``manage_valid`` is low from w + 1 and every state
+       is NONE from w + 2.
+     - ``rh_quiesce`` (ENABLE cleared under QUIESCE, then traffic with no
+       request, hold or error); the tracker's assertion that nothing is
+       offered or pending after a cycle with ENABLE clear, in every run. The
+       late ACT around the clearing write is still to be added to
+       ``rh_quiesce`` and the tracker unit bench.
+   * - 80
+     - RAAIMT = RAAMMT = 64, REF_DEC 0 and a DRAM limit of 89 (RAAMMT + 25).
+       Bank b reaches 64 and 13 activations under way land, so the DRAM holds
+       77. The block alone is reset and the back end drops the taken request.
+       Setting ENABLE loaded 64 while the DRAM held 77. One RFM left the block
+       at 0 and the DRAM at 13, traffic took the block to 64 (DRAM 77), the
+       bank was held, and 13 activations under way took the DRAM to 90, over
+       its limit.
+     - critical
+     - The edge that sets ENABLE loads every count with 1,023. Every set then
+       needs management until each of its banks is below RAAIMT, which with
+       the reset values takes 15 operations per set, and one more where
+       commands still in the back end activate the set's banks.
+     - ``rh_reset`` (the bench's DRAM counts against RAAMMT + 25 after a
+       reset of the block alone); ``rh_request.sby`` (exact counts); tracker
+       unit bench (``make unit``). The number of operations per set after
+       ENABLE is still to be checked in ``rh_regs``.
+   * - 81
+     - ENABLE is set with every count at RAAMMT (192), and every set but s
+       is done. The report of s's second operation comes in cycle t. Set s is
+       TAKEN in t + 1, NONE with a count of 64 in t + 2 and PENDING again
+       from t + 3, so a poll of STATUS.IDLE sampled in t + 2 reads 1, and the
+       protected write that follows is refused.
+     - major
+     - Tracking is idle only when every request state is NONE and, while
+       ENABLE is set, no bank's count is at or above RAAIMT. STATUS.IDLE
+       takes that term.
+     - Tracker unit bench (``make unit``, ``idle`` compared with its model in
+       every cycle); the tracker's assertion on ``idle`` in every run;
+       ``rh_regs`` (protected writes once IDLE has risen after ENABLE)
+   * - 82
+     - The search started after the pointer flop, which a take moves at the
+       same edge. With the pointer at 2, set 0 on offer, sets 3, 1 and 7
+       PENDING, and sets 4, 2, 5, 3, 6 and 4 turning PENDING in turn, the
+       takes run 0, 3, 1, 4, 2, 5, 3, 6, 4 and only then 7. Set 7 waits 9
+       takes and 90 cycles, against the stated 7 takes and 72 cycles.
+     - minor
+     - The search starts after the set taken in that cycle, so every other
+       PENDING set is offered before a set is offered twice, and a PENDING
+       set is offered after at most 7 takes of other sets.
+     - The tracker's assertion on takes of other sets, in every run; tracker
+       unit bench (``make unit``, offer compared with its model in every
+       cycle); ``rh_request.sby`` (offer bound)
+   * - 83
+     - After ENABLE is set, the pools are empty and sets are PENDING. The
+       register map's STATUS.IDLE left out the request-state term that the
+       interface specification gives.
+     - minor
+     - The register map lists the tracking term, with the count term of
+       row 81.
+     - ``rh_regs`` (IDLE low after ENABLE until the operations are done)
+   * - 84
+     - ENABLE is clear, and a back end that runs RFMs of its own reports one
+       as RefManage after the subchannel opens. The interface specification
+       set MANAGE for it, while the register map said that reports change
+       nothing.
+     - minor
+     - A RefManage report of a cycle with ENABLE clear is ignored without an
+       error.
+     - Still to be added to ``rh_regs``: a stray report with ENABLE clear
+       after the subchannel opens
+   * - 85
+     - A RefManage report arrives before ``be_idle`` is seen. The
+       microarchitecture called the error pulse the only effect of such a
+       report, against the interface specification, which ignores it.
+     - minor
+     - The microarchitecture says that such a report has no effect.
+     - ``rh_regs`` (a stray report during reset leaves MANAGE clear);
+       tracker unit bench (``make unit``, reports before the subchannel
+       opens)
+   * - 86
+     - REF_DEC = 88 and a bank that takes 88 activations per t_REFI. The
+       count climbs from 0 to 88 between two refreshes and passes RAAIMT
+       (64), so the set gets RFMs where the register map promised none.
+     - minor
+     - The register map asks for the activations per refresh interval to be
+       below RAAIMT as well as no more than REF_DEC.
+     - Not a test; the advice follows from the counting rule, which the
+       reference model checks in every test with tracking on
+   * - 87
+     - One row is hammered and a report leaves its set needing management.
+       The set turns PENDING again, its next offer loads in t + 3 while the
+       bank's adjustment is pending and names no row, against the example's
+       "named in every request". Harmless.
+     - minor
+     - The example says that an offer loaded while the adjustment is pending
+       names no row.
+     - ``rh_single``, ``rh_double``; the reference model checks the rows of
+       every offer
+   * - 88
+     - ENABLE is set as the last write and QUIESCE is cleared at once, while
+       the AXI ports saturate bank b. Every bank is held until its set's
+       first RFM, up to 843 cycles, and a coherent read waits about 840
+       cycles.
+     - minor
+     - After setting ENABLE, firmware polls IDLE before it clears QUIESCE.
+       Until then every bank is held, and the coherent bound applies once
+       IDLE has risen after ENABLE was set.
+     - ``coh_latency_rh`` starts its traffic once every count is below
+       RAAIMT. The tests' tracking sequence is still to poll IDLE before it
+       clears QUIESCE, as firmware must.
+   * - 89
+     - RH_HOLD after 65,535 held cycles, or RH_REQUESTS after 65,535 takes.
+       The counters stopped there, so the difference of two reads was 0.
+     - minor
+     - Both counters wrap at 2^16 and clear only at reset, and the register
+       map gives the edge at which each counts a cycle against a read.
+     - ``rh_regs`` and the other tests with tracking on read both counters,
+       checked by the reference model. A hold of over 65,536 cycles is still
+       to be added to ``rh_hold``.
+   * - 90
+     - Bank b is held. A pool entry freed from bank d is reallocated, at the
+       edge that ends admission cycle a, to a row miss of b. A per-entry hold
+       flop loaded from the stored bank shows d's hold, 0, in a + 1, so the
+       miss is picked, one activation beyond the margin for each such
+       admission.
+     - minor
+     - The flop is loaded at the allocation edge from the bank of the
+       request that ``alloc`` holds, and at other edges from the stored bank.
+       The microarchitecture says so.
+     - ``rh_hold`` (activations at or above RAAMMT against the margin); the
+       reference model's hold check at every command; the scheduler's
+       assertion that an entry's hold follows its bank
