@@ -55,6 +55,9 @@ module lmf_rh_request_formal #(
   logic [  NumSets-1:0][NumGroups-1:0]                 hold_expected;
   logic [  NumSets-1:0][          1:0]                 outstanding;
   logic [  NumSets-1:0][          3:0]                 wait_cycles;
+  logic [  NumSets-1:0][          3:0]                 other_takes;
+  logic                                                enable_held;
+  logic                                                error_expected;
   logic                                                offer_held;
   logic [ SetWidth-1:0]                                held_set;
   logic [NumGroups-1:0]                                held_row_valid;
@@ -127,24 +130,30 @@ module lmf_rh_request_formal #(
           end
           if (value < 0) value = 0;
           if (value > CountMax) value = CountMax;
-          count[set][group] <= enable ? CountWidth'(value) : raammt;
+          count[set][group] <= enable ? CountWidth'(value) : CountWidth'(CountMax);
           hold_expected[set][group] <= enable && count[set][group] >= raammt;
         end
       end
     end
   end
 
-  // Count the requests taken and not reported, and the cycles each pending set
-  // waits unoffered while the back end is ready
+  // Count the requests taken and not reported, and for each pending set not
+  // on offer the cycles it waits while the back end is ready and the takes of
+  // other sets
+  // Clearing the enable drops every request taken.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding    <= '0;
       wait_cycles    <= '0;
+      other_takes    <= '0;
       offer_held     <= 1'b0;
       taken_expected <= 1'b0;
+      enable_held    <= 1'b1;
+      error_expected <= 1'b0;
     end else begin
       for (int set = 0; set < NumSets; set++) begin
-        outstanding[set] <= outstanding[set] + 2'(take && offer_set == SetWidth'(set)) -
+        outstanding[set] <= !enable ? 2'd0 : outstanding[set] +
+            2'(take && offer_set == SetWidth'(set)) -
             2'(report_accept && report_set == SetWidth'(set));
         if (u_count.state[set] == 2'd1 && offer_ready &&
             !(offer_valid && offer_set == SetWidth'(set))) begin
@@ -152,9 +161,17 @@ module lmf_rh_request_formal #(
         end else begin
           wait_cycles[set] <= '0;
         end
+        if (u_count.state[set] == 2'd1 && !(offer_valid && offer_set == SetWidth'(set))) begin
+          other_takes[set] <= other_takes[set] + 4'(take);
+        end else begin
+          other_takes[set] <= '0;
+        end
       end
-      offer_held     <= offer_valid && !offer_ready;
+      offer_held <= offer_valid && !offer_ready && enable;
       taken_expected <= offer_valid && offer_ready;
+      enable_held <= enable;
+      error_expected <= report_valid && report_counted && report_open &&
+          u_count.state[report_set] != 2'd2;
     end
   end
 
@@ -168,26 +185,28 @@ module lmf_rh_request_formal #(
   logic counts_exact;
   logic single_request;
   logic offer_bound;
+  logic take_bound;
   logic states_legal;
-  logic idle_exact;
+  logic idle_expected;
 
   always_comb begin
     counts_exact   = 1'b1;
     single_request = 1'b1;
     offer_bound    = 1'b1;
+    take_bound     = 1'b1;
     states_legal   = 1'b1;
-    idle_exact     = 1'b1;
+    idle_expected  = u_count.state == '0;
     for (int set = 0; set < NumSets; set++) begin
       if (outstanding[set] > 2'd1) single_request = 1'b0;
       if ((outstanding[set] == 2'd1) != (u_count.state[set] == 2'd2)) single_request = 1'b0;
       if (wait_cycles[set] > 4'(NumSets)) offer_bound = 1'b0;
+      if (other_takes[set] > 4'(NumSets - 1)) take_bound = 1'b0;
       if (u_count.state[set] == 2'd3) states_legal = 1'b0;
-      if (idle && u_count.state[set] != 2'd0) idle_exact = 1'b0;
       for (int group = 0; group < NumGroups; group++) begin
         if (u_count.raa[set][group] != count[set][group]) counts_exact = 1'b0;
+        if (enable && count[set][group] >= raaimt) idle_expected = 1'b0;
       end
     end
-    if (!idle && u_count.state == '0) idle_exact = 1'b0;
   end
 
   counts_match_model :
@@ -207,8 +226,21 @@ module lmf_rh_request_formal #(
   pending_offered_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) offer_bound);
 
+  pending_offered_in_takes :
+  assert property (@(posedge clk) disable iff (!rst_n) take_bound);
+
   state_defined :
-  assert property (@(posedge clk) disable iff (!rst_n) states_legal && idle_exact);
+  assert property (@(posedge clk) disable iff (!rst_n) states_legal);
+
+  idle_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n) idle == idle_expected);
+
+  dropped_with_enable_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    enable_held || (!offer_valid && u_count.state == '0));
+
+  error_matches_model :
+  assert property (@(posedge clk) disable iff (!rst_n) manage_error == error_expected);
 
   offer_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
