@@ -1030,45 +1030,62 @@ module lmf_rh_track_tb;
     directed = 1'b0;
   endtask
 
-  // Clear the enable with one set taken and one pending, an activation
-  // reported in the cycle of the clearing write
-  task automatic case_enable_clear(bit take_at_clear);
+  // Clear the enable in cycle w + 1, with late activations reported in cycles
+  // w - 2 and w (the cycle of the clearing write) that bring two sets to RAAIMT
+  // Without requests the write is one that the protection lets through.
+  task automatic case_enable_clear(bit with_requests, bit take_at_clear);
     rh_regs_t value;
     int       taken;
+    int       early_bank;
     int       late_bank;
-    $display("lmf_rh_track_tb: enable cleared with requests pending and taken, take %0d",
+    $display("lmf_rh_track_tb: enable cleared, requests %0d, take at the clear %0d", with_requests,
              take_at_clear);
     directed = 1'b1;
-    make_pending(1);
-    take_offer(taken);
-    expect_true(taken == 1, $sformatf("set %0d taken, expected 1", taken));
-    make_pending(5);
-    make_pending(6);
-    expect_true(manage_valid === 1'b1 && set_on_offer() == 5, "set 5 not on offer");
-    expect_true(dut.u_count.state[1] == 2'd2, "set 1 not taken");
-    late_bank = bank_index(3, 1);
+    if (with_requests) begin
+      make_pending(1);
+      take_offer(taken);
+      expect_true(taken == 1, $sformatf("set %0d taken, expected 1", taken));
+      make_pending(5);
+      make_pending(6);
+      expect_true(manage_valid === 1'b1 && set_on_offer() == 5, "set 5 not on offer");
+      expect_true(dut.u_count.state[1] == 2'd2, "set 1 not taken");
+    end
+    early_bank = bank_index(3, 1);
+    late_bank  = bank_index(4, 1);
+    for (int count = model_raa[early_bank]; count < int'(regs.raaimt) - 1; count++) begin
+      act_once(early_bank);
+    end
     for (int count = model_raa[late_bank]; count < int'(regs.raaimt) - 1; count++) begin
       act_once(late_bank);
     end
     run(3);
 
-    // The write's cycle w reports the activation that reaches RAAIMT
+    // Activations of cycles w - 2 and w
+    act_once(early_bank);
+    if (!with_requests) expect_true(idle === 1'b1, "idle low in the write's first cycle");
+    run_cycle();
     act_once(late_bank);
     value = regs;
     value.enable = 1'b0;
     force_regs(value);
+    expect_true(dut.u_count.state[3] == 2'd1,
+                "set 3 not pending in the first cycle with the enable clear");
+    if (!with_requests)
+      expect_true(manage_valid === 1'b0, "request offered after a protected clear");
     plan_ready = take_at_clear;
-    report_once(RefManage, 1);
+    if (with_requests) report_once(RefManage, 1);
+    else run_cycle();
     plan_ready = 1'b0;
     expect_true(manage_valid === 1'b0, "request still offered a cycle after the enable was clear");
-    expect_true(request_taken === take_at_clear, "request_taken wrong after a take at the clear");
+    expect_true(request_taken === (with_requests && take_at_clear),
+                "request_taken wrong after a take at the clear");
     expect_true(states_none(), "request state kept a cycle after the enable was clear");
     expect_true(idle === 1'b1, "idle low with the enable clear and every set NONE");
 
     // Reports with the enable clear change nothing and raise no error
     for (int count = 0; count < 24; count++) begin
       case (count % 4)
-        0: act_once(late_bank);
+        0: act_once((count % 8 == 0) ? early_bank : late_bank);
         1: report_once(RefManage, 5);
         2: report_once(RefManage, 1);
         default: report_once(RefManage, 6);
@@ -1204,8 +1221,9 @@ module lmf_rh_track_tb;
     case_enable_counts();
     case_idle_report();
     case_round_robin();
-    case_enable_clear(1'b0);
-    case_enable_clear(1'b1);
+    case_enable_clear(1'b1, 1'b0);
+    case_enable_clear(1'b1, 1'b1);
+    case_enable_clear(1'b0, 1'b0);
 
     // One bank cycling through 16 rows with 8 entries
     $display("lmf_rh_track_tb: 16 rows cycling in one bank");
