@@ -150,6 +150,10 @@ class be_model;
   int manage_refresh_gap = 256;
   int set_op_spacing = 303;
 
+  // Keep a command's credit until its ACT also with tracking off, for a
+  // comparison of the two
+  bit credit_after_act = 0;
+
   // Tracking fields as the bench last saw them written, for the count mirror
   rh_regs_t rh;
   int hold_margin = 25;
@@ -914,7 +918,7 @@ class be_model;
 
     // With tracking on, keep the credit until the command's ACT is issued, as
     // the activation margin counts on
-    if (rh.enable && act_at >= credit.due) credit.due = act_at + 1;
+    if ((rh.enable || credit_after_act) && act_at >= credit.due) credit.due = act_at + 1;
     credit.epoch = epoch;
     credits.push_back(credit);
 

@@ -13,8 +13,11 @@ class dispatch_rate_rh_test extends dispatch_rate_test;
   // Same-bank refresh lowers each count by REF_DEC every t_REFI
   virtual function void configure(lmf_env env);
     super.configure(env);
-    foreach (env.backend[subch]) env.backend[subch].start_same_bank(0);
-    $display("%s: same-bank refresh, t_REFI %0d, t_RFCsb %0d", name,
+    foreach (env.backend[subch]) begin
+      env.backend[subch].start_same_bank(0);
+      env.backend[subch].credit_after_act = 1;
+    end
+    $display("%s: same-bank refresh, t_REFI %0d, t_RFCsb %0d, credits kept until the ACT", name,
              env.backend[0].refresh_interval, env.backend[0].set_refresh_length);
   endfunction
 
