@@ -880,9 +880,9 @@ static int check_activation_hold(int subch_index, const struct cmd_record *cmd) 
   uint64_t qualify;
   int open;
 
-  if (cmd->cycle <= LMF_QUALIFY_LAG + LMF_PIPE_WINDOW) return 0;
+  if (cmd->cycle <= LMF_QUALIFY_LAG + LMF_PIPE_WINDOW + LMF_HOLD_TO_QUALIFY) return 0;
   qualify = cmd->cycle - LMF_QUALIFY_LAG;
-  if (!lmf_rh_held(subch_index, bank, qualify)) return 0;
+  if (!lmf_rh_held(subch_index, bank, qualify - LMF_HOLD_TO_QUALIFY)) return 0;
   lmf_state.count.rh_held_cmds++;
   open = row_open_sometime(&subch->bank[bank], (uint32_t)cmd->row, qualify - LMF_PIPE_WINDOW,
                            qualify);
