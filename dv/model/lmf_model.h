@@ -133,6 +133,7 @@ int lmf_model_rh_manage(int subch, int rank, int bank, int row_valid, const uint
 int lmf_model_rh_expect(int offset, int64_t cycle);
 int lmf_model_rh_read(int offset, int value, int64_t cycle);
 void lmf_model_rh_err_clear(int64_t cycle);
+int lmf_model_rh_idle(int64_t cycle);
 int lmf_model_rh_raa(int subch, int bank);
 int lmf_model_rh_pending(int subch, int set);
 int lmf_model_rh_offer(int subch, int64_t cycle, int *set, int *row_valid, uint32_t rows[8]);

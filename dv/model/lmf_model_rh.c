@@ -375,13 +375,14 @@ static int check_guarantee(int subch_index, uint64_t cycle) {
 // ---------------------------------------------------------------------------
 // Cycle steps
 
-// While ENABLE is clear every count stays at RAAMMT and the tracker keeps nothing
-static void disabled_cycle(struct rh_subch *rh, int raammt, uint64_t cycle) {
+// While ENABLE is clear every count stays at the largest count, which the edge that sets
+// ENABLE then keeps, and the tracker keeps nothing
+static void disabled_cycle(struct rh_subch *rh, uint64_t cycle) {
   int moved = 0;
   for (int b = 0; b < LMF_BANKS; b++) {
     struct rh_bank *bank = &rh->bank[b];
-    if (bank->raa != raammt) moved = 1;
-    raa_set(bank, raammt, cycle + 1);
+    if (bank->raa != LMF_RAA_MAX) moved = 1;
+    raa_set(bank, LMF_RAA_MAX, cycle + 1);
     if (!bank->written && !bank->adjust && !bank->named && !bank->pending_spans) continue;
     bank->written = 0;
     memset(bank->entry, 0, sizeof(bank->entry));
@@ -430,20 +431,22 @@ static const char *describe_states(const struct rh_subch *rh) {
   return text;
 }
 
-// Compare the port with the offer register of the cycle, and follow the port after a fault so
-// that one fault is reported once
-static int check_offer(int subch_index, uint64_t cycle) {
+// Compare the port with the offer register of the cycle, which ENABLE clear hides, and follow
+// the port after a fault so that one fault is reported once
+static int check_offer(int subch_index, uint64_t cycle, int enable) {
   struct rh_subch *rh = &lmf_state.rh[subch_index];
+  struct rh_offer shown = rh->offer;
   char expected[160], seen[160];
   int errors = 0;
 
-  if (rh->offer.valid) lmf_state.count.rh_offers++;
-  if (offers_equal(&rh->offer, &rh->seen)) {
+  shown.valid = rh->offer.valid && enable;
+  if (shown.valid) lmf_state.count.rh_offers++;
+  if (offers_equal(&shown, &rh->seen)) {
     rh->offer_flagged = 0;
     return 0;
   }
   if (!rh->offer_flagged) {
-    describe_offer(expected, sizeof(expected), &rh->offer);
+    describe_offer(expected, sizeof(expected), &shown);
     describe_offer(seen, sizeof(seen), &rh->seen);
     errors += lmf_fail(cycle, where_rh(subch_index),
                        "management offer: expected %s, seen %s; request states %s "
@@ -453,6 +456,16 @@ static int check_offer(int subch_index, uint64_t cycle) {
   rh->offer_flagged = 1;
   rh->offer = rh->seen;
   return errors;
+}
+
+// The tracker lets IDLE rise in a cycle with every request state NONE and, while ENABLE is
+// set, no set that needs management, so IDLE stays low between a report and the set turning
+// PENDING again
+static int tracker_idle(const struct rh_subch *rh, const struct rh_regs *regs,
+                        const int needs[LMF_SETS]) {
+  for (int s = 0; s < LMF_SETS; s++)
+    if (rh->state[s] != LMF_SET_NONE || (regs->enable && needs[s])) return 0;
+  return 1;
 }
 
 static int step(int subch_index, uint64_t cycle) {
@@ -466,7 +479,7 @@ static int step(int subch_index, uint64_t cycle) {
   int errors = 0;
 
   // Judge the port's offer and note the take
-  errors += check_offer(subch_index, cycle);
+  errors += check_offer(subch_index, cycle, regs->enable);
   if (rh->seen_valid && rh->seen_ready) {
     taken_set = rh->seen.set;
     lmf_state.count.rh_takes++;
@@ -486,9 +499,12 @@ static int step(int subch_index, uint64_t cycle) {
   if (held_any) rh->held++;
   if (held_any != rh->held_any) moved = 1;
   rh->held_any = held_any;
+  rh->idle = tracker_idle(rh, regs, needs);
 
   // Judge the management report of the cycle before against this cycle's state
-  if (rh->staged_ref_valid && rh->staged_ref_kind == RH_REF_MANAGE) {
+  if (rh->staged_ref_valid && rh->staged_ref_kind == RH_REF_MANAGE && !rh->staged_ref_counted) {
+    lmf_state.count.rh_manage_off++;
+  } else if (rh->staged_ref_valid && rh->staged_ref_kind == RH_REF_MANAGE) {
     int set = rh->staged_ref_set;
     lmf_state.count.rh_reports++;
     if (rh->state[set] == LMF_SET_TAKEN) {
@@ -543,7 +559,14 @@ static int step(int subch_index, uint64_t cycle) {
       rh->state[s] = LMF_SET_TAKEN;
     else if (rh->state[s] == LMF_SET_NONE && regs->enable && needs[s])
       rh->state[s] = LMF_SET_PENDING;
+    if (!regs->enable) rh->state[s] = LMF_SET_NONE;
     if (rh->state[s] != before) moved = 1;
+  }
+
+  // Empty the offer register at the end of every cycle with ENABLE clear
+  if (rh->offer.valid && !regs->enable) {
+    rh->offer.valid = 0;
+    moved = 1;
   }
   if (taken_set >= 0) {
     for (int g = 0; g < 8; g++) {
@@ -556,7 +579,7 @@ static int step(int subch_index, uint64_t cycle) {
 
   // Count the reports of the cycle before that came with ENABLE set
   if (!regs->enable) {
-    disabled_cycle(rh, regs->raammt, cycle);
+    disabled_cycle(rh, cycle);
   } else {
     for (int b = 0; b < LMF_BANKS; b++) {
       struct rh_bank *bank = &rh->bank[b];
@@ -600,6 +623,7 @@ static int step(int subch_index, uint64_t cycle) {
 
   rh->taken_by[cycle % LMF_RH_COUNT_RING] = rh->taken;
   rh->held_by[cycle % LMF_RH_COUNT_RING] = rh->held;
+  rh->idle_by[cycle % LMF_RH_COUNT_RING] = rh->idle;
   if (accepted_set >= 0 || taken_set >= 0) errors += check_guarantee(subch_index, cycle);
   return errors;
 }
@@ -619,6 +643,7 @@ int lmf_rh_advance(uint64_t from, uint64_t to) {
       if (rh->held_any) rh->held++;
       rh->taken_by[c % LMF_RH_COUNT_RING] = rh->taken;
       rh->held_by[c % LMF_RH_COUNT_RING] = rh->held;
+      rh->idle_by[c % LMF_RH_COUNT_RING] = rh->idle;
     }
   }
   return errors;
@@ -635,7 +660,10 @@ void lmf_rh_init(void) {
   lmf_state.rh_write_cycle = 0;
   lmf_state.rh_err_pulses = 0;
   lmf_state.rh_err_clear = 0;
-  for (int s = 0; s < LMF_SUBCH; s++) lmf_state.rh[s].last_taken = LMF_SETS - 1;
+  for (int s = 0; s < LMF_SUBCH; s++) {
+    lmf_state.rh[s].last_taken = LMF_SETS - 1;
+    lmf_state.rh[s].idle = 1;
+  }
 }
 
 // A reset of the block clears ENABLE, the request states, the counters and the error bit
@@ -723,78 +751,64 @@ int lmf_model_rh_manage(int subch_index, int rank, int bank, int row_valid, cons
   return errors;
 }
 
-// A read returns the counts of the cycles before its own. The specification does not say
-// whether a counter takes its cycle at the edge that ends it or one edge later, so a read
-// may lag by one cycle. RH_HOLD counts the cycles held by the hold of the specification,
-// which takes the count two cycles back, one more than the bank_hold kept here.
-static uint64_t counter_at(const uint64_t *ring, uint64_t cycle, int lag) {
-  uint64_t value;
-  if (cycle < (uint64_t)lag + 1) return 0;
-  value = ring[(cycle - 1 - (uint64_t)lag) % LMF_RH_COUNT_RING];
-  return value > 0xffff ? 0xffff : value;
+// Return a counter's 16 bits as the ring kept them at the end of a cycle
+static uint64_t counter_at(const uint64_t *ring, uint64_t cycle) {
+  return ring[cycle % LMF_RH_COUNT_RING] & 0xffff;
 }
 
-static uint32_t counter_word(int offset, uint64_t cycle, int late) {
+// A read in cycle r sees the takes up to r - 2, and the held cycles up to r. The hold of the
+// specification in cycle c is the bank hold kept here for c - 1, so the ring entry of r - 1
+// holds it.
+static uint32_t counter_word(int offset, uint64_t cycle) {
   const struct rh_subch *rh = lmf_state.rh;
   if (offset == 0x1CC)
-    return (uint32_t)(counter_at(rh[0].taken_by, cycle, late) |
-                      counter_at(rh[1].taken_by, cycle, late) << 16);
-  return (uint32_t)(counter_at(rh[0].held_by, cycle, 1 + late) |
-                    counter_at(rh[1].held_by, cycle, 1 + late) << 16);
+    return cycle < 2 ? 0
+                     : (uint32_t)(counter_at(rh[0].taken_by, cycle - 2) |
+                                  counter_at(rh[1].taken_by, cycle - 2) << 16);
+  return cycle < 1 ? 0
+                   : (uint32_t)(counter_at(rh[0].held_by, cycle - 1) |
+                                counter_at(rh[1].held_by, cycle - 1) << 16);
 }
 
-// A report of cycle t is judged in t + 1, and the bit is set at the end of t + 1 or of t + 2,
-// as the specification leaves that cycle open. The bit reads set when some judged report
-// sets it after the last clear and before the read, taking every pulse late (or early).
-static int err_bit_at(uint64_t cycle, int late) {
+// A report of cycle t is judged in t + 1 and sets the bit at the edge that ends t + 2, so a
+// read sees it from t + 3. The bit reads set when such an edge comes after the last clear and
+// before the read.
+static int err_bit_at(uint64_t cycle) {
   int oldest = lmf_state.rh_err_pulses > 4 ? lmf_state.rh_err_pulses - 4 : 0;
   for (int i = lmf_state.rh_err_pulses - 1; i >= oldest; i--) {
-    uint64_t pulse = lmf_state.rh_err_pulse[i % 4] + (uint64_t)late;
-    if (pulse < cycle && pulse >= lmf_state.rh_err_clear) return 1;
+    uint64_t edge = lmf_state.rh_err_pulse[i % 4] + 1;
+    if (edge < cycle && edge >= lmf_state.rh_err_clear) return 1;
   }
   return 0;
 }
 
-// Return the value of a read with every counted cycle taken at the edge that ends it
+// Return the value that a read sampled in the cycle sees
 int lmf_model_rh_expect(int offset, int64_t cycle) {
   lmf_advance(cycle);
-  if (offset == 0x1CC || offset == 0x1D0) return (int)counter_word(offset, (uint64_t)cycle, 0);
-  if (offset == 0x020) return err_bit_at((uint64_t)cycle, 0);
+  if (offset == 0x1CC || offset == 0x1D0) return (int)counter_word(offset, (uint64_t)cycle);
+  if (offset == 0x020) return err_bit_at((uint64_t)cycle);
   return -1;
 }
 
-// Accept a read that matches either timing, per subchannel for the counters. The hold of a
-// cycle is known from the counts of two cycles before, so RH_HOLD may also have counted the
-// read's own cycle.
 int lmf_model_rh_read(int offset, int value, int64_t cycle) {
   int errors = lmf_advance(cycle);
-  const char *name = offset == 0x1CC ? "RH_REQUESTS" : offset == 0x1D0 ? "RH_HOLD" : "ERR_STATUS";
-  uint32_t early, late, seen = (uint32_t)value;
-  int ok = 1;
+  uint32_t expected, seen = (uint32_t)value;
 
   if (offset == 0x020) {
-    early = (uint32_t)err_bit_at((uint64_t)cycle, 0);
-    late = (uint32_t)err_bit_at((uint64_t)cycle, 1);
+    expected = (uint32_t)err_bit_at((uint64_t)cycle);
     seen = (seen >> 8) & 1;
-    ok = seen == early || seen == late;
-  } else if (offset == 0x1CC || offset == 0x1D0) {
-    uint32_t ahead = offset == 0x1D0 ? counter_word(offset, (uint64_t)cycle + 1, 0) : 0;
-    early = counter_word(offset, (uint64_t)cycle, 0);
-    late = counter_word(offset, (uint64_t)cycle, 1);
-    for (int half = 0; half < 32; half += 16) {
-      uint32_t part = seen >> half & 0xffff;
-      if (part != (early >> half & 0xffff) && part != (late >> half & 0xffff) &&
-          (offset != 0x1D0 || part != (ahead >> half & 0xffff)))
-        ok = 0;
-    }
-  } else {
-    return errors;
+    if (seen == expected) return errors;
+    return errors + lmf_fail(cycle, "registers",
+                             "ERR_STATUS read %u in bit MANAGE, expected %u (Interface "
+                             "specification, Activation tracking, Management requests)",
+                             seen, expected);
   }
-  if (ok) return errors;
+  if (offset != 0x1CC && offset != 0x1D0) return errors;
+  expected = counter_word(offset, (uint64_t)cycle);
+  if (seen == expected) return errors;
   return errors + lmf_fail(cycle, "registers",
-                           "%s read 0x%x, expected 0x%x (or 0x%x one cycle late)%s (Register "
-                           "map, Row-hammer tracking)",
-                           name, seen, early, late, offset == 0x020 ? " in bit MANAGE" : "");
+                           "%s read 0x%x, expected 0x%x (Register map, Activation tracking)",
+                           offset == 0x1CC ? "RH_REQUESTS" : "RH_HOLD", seen, expected);
 }
 
 void lmf_model_rh_err_clear(int64_t cycle) {
@@ -808,7 +822,7 @@ int lmf_model_rh_offer(int subch, int64_t cycle, int *set, int *row_valid, uint3
   *set = offer->set;
   *row_valid = offer->row_valid;
   for (int g = 0; g < 8; g++) rows[g] = offer->row[g];
-  return offer->valid;
+  return offer->valid && regs_at((uint64_t)cycle)->enable;
 }
 
 int lmf_model_rh_entry(int subch, int bank, int index, uint32_t *row, int *count) {
@@ -818,6 +832,26 @@ int lmf_model_rh_entry(int subch, int bank, int index, uint32_t *row, int *count
   *row = entry->row;
   *count = entry->count;
   return entry->valid;
+}
+
+// Tell whether the tracker terms of both subchannels let STATUS.IDLE be high in the cycle
+int lmf_model_rh_idle(int64_t cycle) {
+  int idle = 1;
+  lmf_advance(cycle);
+  if ((uint64_t)cycle + LMF_RH_COUNT_RING <= lmf_state.now) return -1;
+  for (int s = 0; s < LMF_SUBCH; s++) {
+    const struct rh_subch *rh = &lmf_state.rh[s];
+    if ((uint64_t)cycle < lmf_state.now) {
+      idle &= rh->idle_by[cycle % LMF_RH_COUNT_RING];
+    } else {
+      const struct rh_regs *regs = regs_at((uint64_t)cycle);
+      int needs[LMF_SETS] = {0};
+      for (int b = 0; b < LMF_BANKS; b++)
+        if (rh->bank[b].raa >= regs->raaimt) needs[set_of_bank(b)] = 1;
+      idle &= tracker_idle(rh, regs, needs);
+    }
+  }
+  return idle;
 }
 
 int lmf_model_rh_raa(int subch, int bank) { return lmf_state.rh[subch & 1].bank[bank & 63].raa; }
@@ -841,11 +875,13 @@ int lmf_rh_final(uint64_t cycle) {
 void lmf_rh_summary(void) {
   const struct counts *count = &lmf_state.count;
   printf("lmf_model: row hammer: %llu activations, %llu management reports (%llu without a "
-         "request), %llu refresh reports before the open, %llu offer cycles, %llu takes, %llu rows named, %llu adjustments; %llu "
+         "request, %llu with ENABLE clear), %llu refresh reports before the open, %llu offer "
+         "cycles, %llu takes, %llu rows named, %llu adjustments; %llu "
          "commands to held banks, %llu of them possibly row hits and not judged; %llu bank checks of the guarantee "
          "over %llu rows\n",
          (unsigned long long)count->rh_acts, (unsigned long long)count->rh_reports,
-         (unsigned long long)count->rh_stray, (unsigned long long)count->rh_ignored,
+         (unsigned long long)count->rh_stray, (unsigned long long)count->rh_manage_off,
+         (unsigned long long)count->rh_ignored,
          (unsigned long long)count->rh_offers,
          (unsigned long long)count->rh_takes, (unsigned long long)count->rh_named,
          (unsigned long long)count->rh_adjusts, (unsigned long long)count->rh_held_cmds,

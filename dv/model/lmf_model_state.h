@@ -336,8 +336,10 @@ struct rh_subch {
   uint64_t held;
   uint64_t taken_by[LMF_RH_COUNT_RING];
   uint64_t held_by[LMF_RH_COUNT_RING];
+  int idle_by[LMF_RH_COUNT_RING];
   uint64_t quiet_from;
   int held_any;
+  int idle;
 };
 
 struct subch_state {
@@ -407,6 +409,7 @@ struct counts {
   uint64_t releases_timed, release_worst;
   uint64_t rh_offers, rh_takes, rh_named, rh_reports, rh_stray, rh_held_cmds, rh_hold_unjudged;
   uint64_t rh_rows_checked, rh_guarantee_checks, rh_acts, rh_adjusts, rh_ignored;
+  uint64_t rh_manage_off;
 };
 
 struct lmf_model_state {

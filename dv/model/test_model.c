@@ -1063,11 +1063,13 @@ static void test_release(void) {
 
 
 // Back end of one subchannel that takes every offer as the model expects it and reports each
-// management three cycles later, counting the rows named in the offers it took
+// management three cycles later, counting the rows named in the offers it took. With wait
+// set it shows the offer with manage_ready low.
 struct rh_bench {
   int64_t report_at[LMF_SETS];
   int takes;
   int named;
+  int wait;
 };
 
 static struct rh_bench rh_other;
@@ -1097,6 +1099,7 @@ static int rh_bench_cycle(int subch, struct rh_bench *bench, int64_t cycle) {
   }
   if (!lmf_model_rh_offer(subch, cycle, &set, &row_valid, rows))
     return errors + manage_port(subch, 0, 0, 0, 0, NULL, cycle);
+  if (bench->wait) return errors + manage_port(subch, 1, 0, set, row_valid, rows, cycle);
   bench->takes++;
   bench->report_at[set] = cycle + 3;
   for (int g = 0; g < 8; g++) bench->named += (row_valid >> g) & 1;
@@ -1121,6 +1124,17 @@ static int manage_report(int set, int64_t cycle) {
   return lmf_model_rh_ref(0, 2, set >> 2, set & 3, cycle);
 }
 
+// Set ENABLE in cycle 100, which loads every count with 1023, and lower every count by
+// lowered with all-bank refreshes of rank 0 in 101 and rank 1 in 102 on both subchannels. The
+// fields of the call act from cycle 104.
+static void rh_enable(int raaimt, int raammt, int ref_dec, int row_min, int lowered) {
+  lmf_model_set_rh(0, 1, raaimt, raammt, lowered, row_min, 90);
+  lmf_model_set_rh(1, 1, raaimt, raammt, lowered, row_min, 100);
+  for (int rank = 0; rank < 2; rank++)
+    for (int s = 0; s < 2; s++) lmf_model_rh_ref(s, 0, rank, 0, 101 + rank);
+  lmf_model_set_rh(1, 1, raaimt, raammt, ref_dec, row_min, 103);
+}
+
 // Request states, round robin, takes, reports, the counters and the error bit, timed by hand
 static void test_rh_requests(void) {
   int errors;
@@ -1130,12 +1144,9 @@ static void test_rh_requests(void) {
   lmf_model_init(0, 70);
   memset(&rh_other, 0, sizeof(rh_other));
 
-  // ENABLE written in cycle 100 loads RAAMMT, so every set is pending from 102 and offered
-  // from 103, set 0 first
-  lmf_model_set_rh(0, 1, 8, 8, 4, 2, 90);
-  lmf_model_set_rh(1, 1, 8, 8, 4, 2, 100);
-  EXPECT(offer(0, 0, 0, 0, NULL, 101) == 0);
-  EXPECT(offer(0, 0, 0, 0, NULL, 102) == 0);
+  // ENABLE written in cycle 100 loads 1023, so every set is pending from 102 and offered
+  // from 103, set 0 first. The refreshes bring every count to RAAMMT.
+  rh_enable(8, 8, 4, 2, 1015);
   EXPECT(offer(1, 0, 0, 0, NULL, 103) == 0);
   EXPECT(offer(1, 1, 0, 0, NULL, 104) == 0);
   EXPECT(lmf_model_error_count() == 0);
@@ -1152,19 +1163,19 @@ static void test_rh_requests(void) {
   offer(0, 0, 0, 0, NULL, 114);
   EXPECT(lmf_model_error_count() == 3);
 
-  // A read counts the takes and held cycles before its cycle, or one cycle fewer, and
-  // RH_HOLD may count the read's own cycle too. The banks are held from cycle 103, two cycles after the counts load. Subchannel 1 takes one
-  // request per cycle from 103.
-  EXPECT(lmf_model_rh_expect(0x1CC, 112) == (8 | 8 << 16));
+  // A read in cycle r counts the takes up to r - 2 and the held cycles up to r. The banks
+  // are held from cycle 103, the third after the edge that sets ENABLE. Subchannel 1 takes
+  // one request per cycle from 103.
+  EXPECT(lmf_model_rh_expect(0x1CC, 112) == (7 | 8 << 16));
   EXPECT(lmf_model_rh_expect(0x1CC, 116) == (9 | 8 << 16));
   EXPECT(lmf_model_rh_read(0x1CC, 7 | 8 << 16, 112) == 0);
   EXPECT(lmf_model_rh_read(0x1CC, 6 | 8 << 16, 112) == 1);
+  EXPECT(lmf_model_rh_read(0x1CC, 8 | 8 << 16, 112) == 1);
   EXPECT(lmf_model_rh_read(0x1CC, 9 << 16, 116) == 1);
-  EXPECT(lmf_model_rh_expect(0x1D0, 112) == (9 | 9 << 16));
-  EXPECT(lmf_model_rh_read(0x1D0, 9 | 9 << 16, 112) == 0);
-  EXPECT(lmf_model_rh_read(0x1D0, 8 | 9 << 16, 112) == 0);
-  EXPECT(lmf_model_rh_read(0x1D0, 10 | 9 << 16, 112) == 0);
-  EXPECT(lmf_model_rh_read(0x1D0, 11 | 9 << 16, 112) == 1);
+  EXPECT(lmf_model_rh_expect(0x1D0, 112) == (10 | 10 << 16));
+  EXPECT(lmf_model_rh_read(0x1D0, 10 | 10 << 16, 112) == 0);
+  EXPECT(lmf_model_rh_read(0x1D0, 9 | 10 << 16, 112) == 1);
+  EXPECT(lmf_model_rh_read(0x1D0, 11 | 10 << 16, 112) == 1);
 
   // A same-bank refresh of set 0 in 119 and its management in 120 bring it to 0 in 122
   errors = lmf_model_error_count();
@@ -1179,18 +1190,19 @@ static void test_rh_requests(void) {
   EXPECT(lmf_model_rh_pending(0, 0) == LMF_SET_NONE);
   EXPECT(lmf_model_rh_raa(0, set_bank(1, 3)) == 8);
 
-  // A report of a set without a request sets MANAGE at the end of the cycle after it or one
-  // cycle later, and a clear drops it
+  // A report of a set without a request sets MANAGE at the edge that ends the second cycle
+  // after it, and a clear drops it
   manage_report(0, 125);
-  EXPECT(lmf_model_rh_expect(0x020, 126) == 0);
-  EXPECT(lmf_model_rh_expect(0x020, 127) == 1);
+  EXPECT(lmf_model_rh_expect(0x020, 127) == 0);
+  EXPECT(lmf_model_rh_expect(0x020, 128) == 1);
+  EXPECT(lmf_model_rh_read(0x020, 0x100, 127) == 1);
   EXPECT(lmf_model_rh_read(0x020, 0, 127) == 0);
   EXPECT(lmf_model_rh_read(0x020, 0, 128) == 1);
   EXPECT(lmf_model_rh_read(0x020, 0x100, 130) == 0);
   lmf_model_rh_err_clear(130);
   EXPECT(lmf_model_rh_read(0x020, 0x100, 131) == 1);
   EXPECT(lmf_model_rh_read(0x020, 0, 132) == 0);
-  EXPECT(lmf_model_error_count() == errors + 2);
+  EXPECT(lmf_model_error_count() == errors + 3);
 
   // A row miss of held set 1 is an error, the same bank with its row open is not judged, and
   // a bank of set 0 is free
@@ -1219,11 +1231,14 @@ static void test_rh_requests(void) {
   offer(0, 0, 0, 0, NULL, 165);
   EXPECT(lmf_model_rh_raa(0, set_bank(2, 0)) == 0);
   lmf_model_init(0, 71);
-  lmf_model_set_rh(0, 0, 1000, 1023, 4, 2, 90);
+  memset(&rh_other, 0, sizeof(rh_other));
+  rh_other.wait = 1;
   lmf_model_set_rh(1, 0, 1000, 1023, 4, 2, 100);
-  act(5, 1, 105);
-  offer(0, 0, 0, 0, NULL, 108);
+  act(5, 1, 101);
+  act(5, 1, 102);
+  for (int64_t c = 101; c < 106; c++) offer(c >= 103, 0, 0, 0, NULL, c);
   EXPECT(lmf_model_rh_raa(0, 5) == 1023);
+  EXPECT(lmf_model_error_count() == 0);
   lmf_model_final(110);
   lmf_model_quiet(0);
 }
@@ -1238,9 +1253,8 @@ static int64_t rh_bench_start(struct rh_bench *bench, int raaimt, int raammt, in
                               int row_min) {
   memset(bench, 0, sizeof(*bench));
   memset(&rh_other, 0, sizeof(rh_other));
-  lmf_model_set_rh(0, 1, raaimt, raammt, ref_dec, row_min, 90);
-  lmf_model_set_rh(1, 1, raaimt, raammt, ref_dec, row_min, 100);
-  for (int64_t c = 101; c < 130; c++) rh_step(bench, c);
+  rh_enable(raaimt, raammt, ref_dec, row_min, 1023);
+  for (int64_t c = 103; c < 130; c++) rh_step(bench, c);
   return 130;
 }
 
@@ -1326,6 +1340,177 @@ static void test_rh_tracker(void) {
   lmf_model_quiet(0);
 }
 
+// Run both subchannels' back ends over cycles from to to - 1, with an ACT report of bank in
+// every cycle of acts_from to acts_to - 1
+static void rh_run(struct rh_bench *bench, int64_t from, int64_t to, int bank, int64_t acts_from,
+                   int64_t acts_to) {
+  for (int64_t c = from; c < to; c++) {
+    if (c >= acts_from && c < acts_to) act(bank, 0x40, c);
+    rh_step(bench, c);
+  }
+}
+
+static int offered_set(int64_t cycle) {
+  int set, row_valid;
+  uint32_t rows[8];
+  return lmf_model_rh_offer(0, cycle, &set, &row_valid, rows) ? set : -1;
+}
+
+// ENABLE set and cleared, the tracker's IDLE term, the round-robin start and the counter wrap
+static void test_rh_enable(void) {
+  struct rh_bench bench;
+  int errors, first, second, set, row_valid;
+  uint32_t rows[8];
+  int64_t c;
+
+  printf("test_model: row-hammer ENABLE, IDLE term, round robin and counter wrap\n");
+  lmf_model_quiet(1);
+  lmf_model_init(0, 75);
+  memset(&bench, 0, sizeof(bench));
+  memset(&rh_other, 0, sizeof(rh_other));
+
+  // The edge that sets ENABLE loads 1023, so the IDLE term falls in the cycle after it and
+  // every set is pending in the cycle after that
+  lmf_model_set_rh(0, 1, 8, 16, 1023, 2, 90);
+  EXPECT(lmf_model_rh_idle(100) == 1);
+  lmf_model_set_rh(1, 1, 8, 16, 1023, 2, 100);
+  EXPECT(lmf_model_rh_idle(101) == 0);
+  EXPECT(lmf_model_rh_raa(0, 0) == 1023 && lmf_model_rh_raa(0, 63) == 1023);
+  EXPECT(lmf_model_rh_pending(0, 7) == LMF_SET_NONE);
+  for (int rank = 0; rank < 2; rank++)
+    for (int s = 0; s < 2; s++) lmf_model_rh_ref(s, 0, rank, 0, 101 + rank);
+  EXPECT(lmf_model_rh_idle(102) == 0);
+  EXPECT(lmf_model_rh_pending(0, 0) == LMF_SET_PENDING);
+  EXPECT(lmf_model_rh_pending(0, 7) == LMF_SET_PENDING);
+  lmf_model_set_rh(1, 1, 8, 16, 4, 2, 103);
+
+  // The refreshes bring every count to 0, and each set is taken once, the last (set 7) in
+  // 110 and reported in 113, so the term rises in 115
+  rh_run(&bench, 103, 114, 0, 0, 0);
+  EXPECT(bench.takes == 8 && rh_other.takes == 8);
+  EXPECT(lmf_model_rh_idle(114) == 0);
+  rh_step(&bench, 114);
+  EXPECT(lmf_model_rh_idle(115) == 1);
+  EXPECT(lmf_model_rh_idle(114) == 0);
+
+  // Sixteen ACTs of set 0 from 120 reach RAAIMT in 129, and the request taken in 140 and
+  // reported in 143 leaves the count at RAAIMT in 145. The set is NONE in 145 and PENDING
+  // again in 146, and the term stays low in 145.
+  bench.wait = 1;
+  rh_run(&bench, 115, 140, set_bank(0, 0), 120, 136);
+  EXPECT(offered_set(131) == 0 && lmf_model_rh_raa(0, set_bank(0, 0)) == 16);
+  bench.wait = 0;
+  rh_run(&bench, 140, 145, 0, 0, 0);
+  EXPECT(lmf_model_rh_idle(145) == 0);
+  EXPECT(lmf_model_rh_pending(0, 0) == LMF_SET_NONE);
+  EXPECT(lmf_model_rh_raa(0, set_bank(0, 0)) == 8);
+  rh_step(&bench, 145);
+  EXPECT(lmf_model_rh_idle(146) == 0);
+  EXPECT(lmf_model_rh_pending(0, 0) == LMF_SET_PENDING);
+
+  // Taken again in 147 and reported in 150, it is NONE with a count of 0 in 152
+  rh_run(&bench, 146, 152, 0, 0, 0);
+  EXPECT(lmf_model_rh_idle(151) == 0);
+  EXPECT(lmf_model_rh_idle(152) == 1);
+  EXPECT(bench.takes == 10);
+
+  // Set 5 is offered alone from 171. Sets 2 and 6 turn pending while it waits. The search
+  // after the take of set 5 in 192 starts at set 6, before set 2 (round robin from the set
+  // taken, where the pointer before the take, set 0, would give set 2).
+  bench.wait = 1;
+  rh_run(&bench, 152, 172, set_bank(5, 3), 160, 168);
+  EXPECT(offered_set(171) == 5);
+  rh_run(&bench, 172, 181, set_bank(2, 1), 172, 180);
+  rh_run(&bench, 181, 192, set_bank(6, 7), 181, 189);
+  EXPECT(lmf_model_rh_pending(0, 2) == LMF_SET_PENDING);
+  EXPECT(lmf_model_rh_pending(0, 6) == LMF_SET_PENDING);
+  EXPECT(offered_set(191) == 5);
+  bench.wait = 0;
+  rh_step(&bench, 192);
+  EXPECT(offered_set(193) == 6);
+  rh_step(&bench, 193);
+  EXPECT(offered_set(194) == 2);
+  rh_run(&bench, 194, 205, 0, 0, 0);
+  EXPECT(lmf_model_rh_idle(205) == 1);
+  EXPECT(lmf_model_error_count() == 0);
+
+  // Sets 3 and 1 pending, set 3 taken in 230 and reported in 235, the cycle whose closing
+  // edge clears ENABLE, and set 1 offered from 231 and not taken. The port drops the offer
+  // in 236, and every state is NONE and the offer register empty in 237.
+  bench.wait = 1;
+  rh_run(&bench, 205, 213, set_bank(3, 0), 205, 213);
+  rh_run(&bench, 213, 230, set_bank(1, 2), 213, 221);
+  EXPECT(offered_set(230) == 3);
+  bench.wait = 0;
+  rh_step(&bench, 230);
+  bench.report_at[3] = 0;
+  bench.wait = 1;
+  rh_run(&bench, 231, 235, 0, 0, 0);
+  EXPECT(offered_set(234) == 1 && lmf_model_rh_pending(0, 3) == LMF_SET_TAKEN);
+  lmf_model_set_rh(0, 1, 8, 16, 4, 2, 235);
+  manage_report(3, 235);
+  rh_step(&bench, 235);
+  EXPECT(offered_set(236) == -1 && lmf_state.rh[0].offer.valid);
+  EXPECT(lmf_model_rh_pending(0, 1) == LMF_SET_PENDING);
+  EXPECT(lmf_model_rh_pending(0, 3) == LMF_SET_TAKEN);
+  EXPECT(lmf_model_rh_idle(236) == 0);
+
+  // A port that still offers after the clearing edge is caught once
+  errors = lmf_model_error_count();
+  EXPECT(lmf_model_rh_offer(0, 236, &set, &row_valid, rows) == 0 && set == 1);
+  manage_port(0, 1, 0, set, row_valid, rows, 236);
+  rh_bench_cycle(1, &rh_other, 236);
+  EXPECT(lmf_model_rh_idle(237) == 1);
+  EXPECT(lmf_model_rh_pending(0, 1) == LMF_SET_NONE && lmf_model_rh_pending(0, 3) == LMF_SET_NONE);
+  EXPECT(!lmf_state.rh[0].offer.valid);
+  EXPECT(lmf_model_rh_expect(0x1CC, 237) == (14 | 8 << 16));
+  rh_run(&bench, 237, 238, 0, 0, 0);
+  EXPECT(lmf_model_error_count() == errors + 1);
+  EXPECT(lmf_state.count.rh_stray == 0);
+
+  // Reports with ENABLE clear are ignored without an error, and ACTs make no request
+  manage_report(3, 238);
+  manage_report(1, 240);
+  rh_run(&bench, 238, 270, set_bank(0, 0), 241, 265);
+  EXPECT(lmf_model_error_count() == errors + 1);
+  EXPECT(lmf_model_rh_expect(0x020, 270) == 0);
+  EXPECT(lmf_model_rh_read(0x020, 0, 270) == 0);
+  EXPECT(lmf_model_rh_read(0x020, 0x100, 270) == 1);
+  EXPECT(lmf_state.count.rh_manage_off == 2);
+  EXPECT(offered_set(270) == -1 && lmf_model_rh_pending(0, 0) == LMF_SET_NONE);
+  EXPECT(lmf_model_rh_idle(270) == 1);
+
+  // Set again in 270, every count is 1023 in 271, and the first offer in 273 is set 4, after
+  // set 3, the last taken
+  lmf_model_set_rh(1, 1, 8, 16, 4, 2, 270);
+  bench.wait = 1;
+  rh_other.wait = 1;
+  rh_run(&bench, 270, 274, 0, 0, 0);
+  EXPECT(lmf_model_rh_raa(0, set_bank(3, 0)) == 1023);
+  EXPECT(lmf_model_rh_idle(270) == 1 && lmf_model_rh_idle(271) == 0);
+  EXPECT(offered_set(273) == 4);
+
+  // Every bank is held from 272 on. RH_HOLD wraps at 2^16.
+  errors = lmf_model_error_count();
+  rh_run(&bench, 274, 280, 0, 0, 0);
+  first = lmf_model_rh_expect(0x1D0, 280);
+  rh_run(&bench, 280, 280 + 65536 + 10, 0, 0, 0);
+  c = 280 + 65536 + 10;
+  second = lmf_model_rh_expect(0x1D0, c);
+  EXPECT(second == (((first & 0xffff) + 10) & 0xffff) + (((first >> 16) + 10) & 0xffff) * 65536);
+  EXPECT(lmf_model_rh_read(0x1D0, second, c) == 0);
+
+  // RH_REQUESTS wraps too, shown by a count moved to 0xffff before three takes
+  lmf_state.rh[0].taken = 0xffff;
+  bench.wait = 0;
+  rh_run(&bench, c, c + 3, 0, 0, 0);
+  bench.wait = 1;
+  rh_run(&bench, c + 3, c + 6, 0, 0, 0);
+  EXPECT((lmf_model_rh_expect(0x1CC, c + 6) & 0xffff) == 2);
+  EXPECT(lmf_model_error_count() == errors);
+  lmf_model_quiet(0);
+}
+
 int main(void) {
   test_map();
   test_pattern();
@@ -1343,6 +1528,7 @@ int main(void) {
   test_due_refresh();
   test_rh_requests();
   test_rh_tracker();
+  test_rh_enable();
   printf("test_model: %d checks, %d failed\n", checks, failures);
   return failures ? 1 : 0;
 }

@@ -91,6 +91,7 @@ import "DPI-C" function int lmf_model_rh_expect(input int offset, input longint 
 import "DPI-C" function int lmf_model_rh_read(input int offset, input int value,
                                               input longint cycle);
 import "DPI-C" function void lmf_model_rh_err_clear(input longint cycle);
+import "DPI-C" function int lmf_model_rh_idle(input longint cycle);
 import "DPI-C" function int lmf_model_rh_raa(input int subch, input int bank);
 import "DPI-C" function int lmf_model_rh_pending(input int subch, input int set);
 
