@@ -546,7 +546,9 @@ held by the turn. When the last-served port takes the place again its run
 grows by one, up to its limit, and when another port takes it that port becomes the
 last-served port with a run of 1. With two or more places left no head is
 held, and a place taken then changes neither the last-served port nor its
-run. The rule has two consequences:
+run. A write of ``ADM_WEIGHT`` ends every run: from the second cycle after the
+write each bank's run is 0, so its last-served port is first in turn and
+starts a new run when it takes the place again. The rule has two consequences:
 
 * While k ports keep eligible heads for a bank, each of them takes its last
   place at least once in every 16 W + 1 times the place is taken, where W is

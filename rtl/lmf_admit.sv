@@ -93,6 +93,8 @@ module lmf_admit
   port_t        [    NumBanks-1:0]                  turn_base;
   run_t         [    NumBanks-1:0]                  run_length;
   run_t         [ NumAxiPorts-1:0]                  run_limit;
+  logic         [ NumAxiPorts-1:0][            3:0] weight_q;
+  logic                                             weights_changed;
   bank_t        [ NumAxiPorts-1:0]                  read_bank;
   bank_t        [ NumAxiPorts-1:0]                  write_bank;
   logic         [ NumAxiPorts-1:0][NumAxiPorts-1:0] read_behind;
@@ -418,11 +420,24 @@ module lmf_admit
     end
   end
 
+  // Copy the weights
+  // They change only while the block is quiesced and idle. Runs counted under the old
+  // weights are cleared in the cycle after a change, so that no run outlasts its new limit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_q <= '0;
+    end else begin
+      weight_q <= admit_regs.weight;
+    end
+  end
+
+  assign weights_changed = weight_q != admit_regs.weight;
+
   // Size each port's run by its weight, a weight of 0 counting as 1
   always_comb begin
     for (int port = 0; port < NumAxiPorts; port++) begin
-      run_limit[port] = ((admit_regs.weight[port] == '0) ? run_t'(1) :
-          run_t'(admit_regs.weight[port])) << $clog2(BankTurnRun);
+      run_limit[port] = ((weight_q[port] == '0) ? run_t'(1) : run_t'(weight_q[port])) <<
+          $clog2(BankTurnRun);
     end
   end
 
@@ -459,6 +474,7 @@ module lmf_admit
           end
         end
       end
+      if (weights_changed) run_length <= '0;
     end
   end
 
@@ -485,6 +501,10 @@ module lmf_admit
 
   // Assertions
 `ifndef SYNTHESIS
+  a_weights_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> weight_q == admit_regs.weight)
+  else $error("subchannel %0d admitted a request while the weights changed", Subch);
+
   int occupancy_total;
   int entries_in_use;
   int rob_port_total;
