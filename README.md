@@ -119,7 +119,7 @@ unless stated.
 | Coherent wait, AXI ports saturating one bank with row-hit writes, or reads and writes | at most 256 cycles | 214 to 227 cycles (`coh_latency_writes`, seeds 1 to 10) and 217 to 227 cycles (`coh_latency_mixed`, seeds 1 to 10) | `make test TEST=coh_latency_mixed SEED=n` |
 | Coherent wait with AXI entries ahead on the coherent request's line, and beside a stream of AXI reads and partial writes to a coherent write's line | at most 256 cycles | 215 to 224 cycles (`coh_mark`, seeds 1 to 5) | `make test TEST=coh_mark SEED=n` |
 | Coherent wait while an AXI master holds back a write's W data for 5,000 cycles | at most 256 cycles | 225 to 249 cycles (`w_withhold`, seeds 1 to 3, where the home node also reads and writes the held line) | `make test TEST=w_withhold SEED=n` |
-| Sustained dispatch, random reads, 3 ports, same-bank refresh with REFRESH_AWARE set | at least 0.97 per subchannel per cycle | 0.973 or more on 18 of the 20 runs (seeds 1 to 10 of each build); seeds 1 and 10 of the default build give 0.966 and 0.968, see Known issues | `make test TEST=refresh_sb SEED=n` |
+| Sustained dispatch, random reads, 3 ports, same-bank refresh with REFRESH_AWARE set | at least 0.97 per subchannel per cycle | 0.972 or more on 18 of the 20 runs (seeds 1 to 10 of each build); seeds 1 and 10 of the default build give 0.963 and 0.969, see Known issues | `make test TEST=refresh_sb SEED=n` |
 | Same-bank refreshes forced at their deadline, row hits queued to every set | fewer with REFRESH_AWARE set than with it clear, no missed deadline | 0 with it set against 16 per subchannel with it clear, in reads and in reads and writes (`refresh_sb_busy`, seeds 1 to 3 default, seed 1 min); on random reads neither setting forces one | `make test TEST=refresh_sb_busy SEED=n` |
 | Coherent wait with same-bank refresh, AXI ports saturating one bank | at most 256 cycles (the specification's bound is 218) | 141 to 149 cycles (`coh_latency_sb`, seeds 1 to 5) | `make test TEST=coh_latency_sb SEED=n` |
 | Write lines admitted, one port, full-width INCR bursts | one line per cycle | 0.998 (default), 1.000 (min) over 800 lines | `make test TEST=wr_line_rate` |
@@ -131,8 +131,8 @@ unless stated.
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 68 of 68 cover points; min: 99.9%, 95.8%, 62 of 68 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 39 mutants: 33 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
-| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+89 ps default, +115 ps min); the netlist before repair misses by 266.8 ps (default) and 220.6 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 936.6 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
-| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -32.1 ps (min subchannel, a miss, see Known issues) and +29.8 ps (subchannel), worst hold slack at BC +21.8 ps; the port, subchannel and ROB of both builds and the coherent port were laid out again on the design as it stands | `make pnr`, `make pnr BUILD=min` |
+| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+106 ps default, +79 ps min); the netlist before repair misses by 378.3 ps (default) and 353.7 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 345.7 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
+| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -13.8 ps (subchannel) and -20.3 ps (min subchannel), both misses, see Known issues; every other unit +432.2 ps or more; worst hold slack at BC +26.2 ps; the port, subchannel and ROB of both builds and the coherent port were laid out again on the design as it stands | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port of both builds again after the write admission rework and the subchannel and the CSR of both builds again with same-bank refresh awareness and its hold limit | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed, on the design as it stands | `make gate` |
 
@@ -172,31 +172,18 @@ completes.
   build, 64 in the min build). The sustained-dispatch target is measured with
   IDs spread over 16 values, as `dispatch_rate` does.
 - Sustained dispatch with same-bank refresh misses 0.97 on two seeds of the
-  default build, after two attempts. `refresh_sb` seed 1 gives 0.966 on
-  subchannel 0 with REFRESH_AWARE set and 0.968 with it clear, so awareness
-  is not the cause. In the aware phase subchannel 0 goes without a pick in
-  338 of the 10,000 cycles, 335 of them while every pending entry waits for
-  its bank. The scheduler loses no pick there: subchannel 0 is short of
-  requests. Its pool holds 10.2 entries on average, and in 179 of those
-  cycles no port has a read queued for it at all. The seed offers subchannel
-  1 1.6% more lines (9,860 against 9,706 in the window), and subchannel 1 is
-  held by its ROB lines. In its cycles without a pick the ports hold 46.8 of
-  its 48 AXI lines, and 7 of its 13.6 pending reads wait for a set in
-  refresh. Its read queues stay full, and each port's splitter stops on them
-  for 424 to 712 cycles while the lines behind for subchannel 0 wait. The min
-  build, with 64 AXI lines per half, gives 0.973 and 0.998 on the same seed,
-  and a trial of the default build with 64 AXI lines gave 0.974 and 0.999. A
-  trial that arbitrated the heads to a set in refresh last gave 0.966 and was
-  dropped. More ROB lines for AXI reads in the default build, or a splitter
-  that can pass a blocked line, would change a reserve or an ordering rule,
-  so either needs the specification and its review first. Seed 10 gives
-  0.968 on subchannel 1 (0.979 with REFRESH_AWARE clear); it gave 0.971
-  before the back-end model kept the rules for the due level, which move the
-  refresh times, and no hold reaches the hold limit in this test. The other
-  18 runs of the two builds pass, the lowest at 0.973. Under Verilator, where
-  each seed draws another random case, seed 7 of the default build gives
-  0.970 (0.9698) with REFRESH_AWARE set and 0.977 with it clear; it is listed
-  in `dv/coverage/known.txt`.
+  default build. `refresh_sb` seed 1 gives 0.963 on subchannel 0 with
+  REFRESH_AWARE set and 0.968 with it clear, so awareness is not the cause,
+  and seed 10 gives 0.969 on subchannel 1 (0.975 with it clear). In 358 of
+  the 367 cycles in which subchannel 0 of seed 1 makes no pick, every entry
+  it holds waits for a busy bank, so its pool holds too few entries on free
+  banks. The splitters now pass a blocked line, the third attempt and the
+  change planned for these seeds, and the two figures moved from 0.966 and
+  0.968 to 0.963 and 0.969. The min build, with 64 AXI lines of the ROB per
+  half against 48, passes both seeds (0.973 and 0.983 at the lowest). The
+  other 18 runs of the two builds pass, the lowest at 0.972. Under
+  Verilator, where each seed draws another random case, seeds 1, 7 and 10
+  of the default build pass, the lowest at 0.970 (seed 7).
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
@@ -206,24 +193,27 @@ completes.
   to 1,823 cycles under saturating traffic, with or without the held W data,
   while every coherent request meets 256 cycles.
 - The written netlist of the whole design misses 2.78 ns before layout repair
-  by 266.8 ps (default) and 220.6 ps (min) between registers. The ROB line
+  by 378.3 ps (default) and 353.7 ps (min) between registers. The ROB line
   rule is off these paths now. They start at bank tracking's copy of the bank
   cap or at the registered admission and run through the bank flags and the
   turn at a full bank's last place into the hazard CAM. In the default build
-  the back-end return reaches the ROB's coherent release queue in 936.6 ps
-  too many, behind a high-fanout net that the netlist leaves unsized
-  (`syn/README.rst`, What still fails in the netlist). The routed layout of
-  every unit meets the clock at both corners, so the miss is listed for the
-  record. Registering the bank flags a cycle ahead, as the ROB line rule now
-  is, would take the turn off the path.
-- The layout of the min build's subchannel misses setup at WC by 32.1 ps
-  (total -319.4 ps on 14 endpoints), on the path from the scheduler field
-  input through the mode unit's watermark compare into its batch and wait
-  counters (`syn/README.rst`, Layout). It met the clock by +53.7 ps before
-  this change, which does not touch the mode unit. This is the first attempt
-  on the design as it stands. Copying the scheduler fields through a
-  register, as admission does with the class fields, is the next one. The
-  default build's subchannel meets the clock by +29.8 ps.
+  the back-end return reaches the ROB's coherent release queue 345.7 ps too
+  late, behind a high-fanout net that the netlist leaves unsized
+  (`syn/README.rst`, What still fails in the netlist). Registering the bank
+  flags a cycle ahead, as the ROB line rule now is, would take the turn off
+  the path.
+- The layout of the subchannel misses setup at WC in both builds after two
+  attempts on the design as it stands: by 13.8 ps (default, 2 endpoints,
+  total -26.9 ps) and 20.3 ps (min, 1 endpoint). Both paths run from the
+  ROB's freed-line input through the ROB line rule's count of freed lines
+  into the registered room of a port, with about 470 ps of hold buffers that
+  the early input budget makes layout add on the same path (`syn/README.rst`,
+  Layout). The first attempt missed by 32.1 ps in the min build on the
+  scheduler field input, which a register in the subchannel now takes off
+  the path, and met the clock by +29.8 ps in the default build. Evaluating
+  the rule for each pattern of the cycle's two freed lines from registered
+  counts, and selecting by the freed lines last, would take the count off
+  the path. Every other unit meets the clock at both corners.
 - The layout is unit by unit. The paths between units are timed at each
   unit's ports with 70% of the period on each side, and the top-level route,
   the reset synchronizer and the few gates of `lmf_top` are not laid out.
