@@ -163,8 +163,9 @@ taken, never withdrawn, and never a set whose last request is taken and not
 yet performed. It keeps the exact activation count of every row of every bank,
 in all and since the row was last named in a performed operation, and a
 mirror of each bank's rolling count, built from the reports as driven and the
-tracking fields as written. An ACT report that takes the mirror above RAAMMT
-plus the activation margin of 25 while ENABLE is set fails the test. With
+tracking fields as written, and loaded with 1,023 when ENABLE is set. The
+test fails when a bank takes more than the activation margin of 25 ACT
+reports at or above RAAMMT before a report brings it below. With
 ENABLE set the model keeps a command's credit until the command's ACT is
 issued. Every
 activation report, refresh report, offered request and take, and every read
@@ -1322,9 +1323,10 @@ Activation tracking
 These tests run with the back end's rows closed after every command, so that
 every command is an ACT, and with all-bank refresh every 1,400 cycles for 120
 unless the table says otherwise. A hammering test programs RH_RAA, RH_DEC and
-RH_CTRL (ENABLE and NAME_ENABLE) under quiesce with RAAIMT 64, RAAMMT 192,
-REF_DEC 32 and ROW_MIN 4, and then waits until every bank's count is below
-RAAIMT, because setting ENABLE loads every count with RAAMMT. One bank of a
+RH_CTRL (ENABLE and NAME_ENABLE, written last) under quiesce with RAAIMT 64,
+RAAMMT 192, REF_DEC 32 and ROW_MIN 4, and polls IDLE before it clears
+QUIESCE, because setting ENABLE loads every count with 1,023 and IDLE rises
+only once every set's requests have brought its counts below RAAIMT. One bank of a
 random subchannel is then hammered by single-line reads from the three ports,
 8 outstanding per port, after which the test drains, waits again until every
 count is below RAAIMT (so every set that needed management asked for it), and
@@ -1390,10 +1392,12 @@ activated it.
        accepted, no request is taken afterwards and MANAGE stays clear
    * - rh_regs
      - Reset values, writes outside QUIESCE, and under QUIESCE the RAA rule
-       with its boundaries and partial strobes, then ENABLE set, one
+       with its boundaries and partial strobes, then ENABLE set and a write
+       of RH_DEC before IDLE rises again, one
        management report with no request taken in each subchannel, and one
        during a reset of the block
-     - Each write accepted or refused as the register page says, MANAGE set
+     - Each write accepted or refused as the register page says, IDLE low
+       right after ENABLE is set, MANAGE set
        with ERR_INFO kind 8 and the subchannel's source and an interrupt
        when enabled, MANAGE clear after the report made during reset, and
        RH_REQUESTS and RH_HOLD zero after each reset

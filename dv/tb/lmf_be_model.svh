@@ -263,6 +263,7 @@ class be_model;
   // Mirror of each bank's rolling count, from the reports as driven
   int raa[NumBanks];
   int raa_peak[NumBanks];
+  int acts_over[NumBanks];
   bit raa_enabled;
 
   longint unsigned acts;
@@ -641,8 +642,9 @@ class be_model;
   // Tracking fields as written; setting ENABLE loads every count with RAAMMT
   function void set_rh(rh_regs_t regs);
     if (regs.enable && !rh.enable) begin
-      foreach (raa[bank]) raa[bank] = int'(regs.raammt);
-      foreach (raa_peak[bank]) raa_peak[bank] = int'(regs.raammt);
+      foreach (raa[bank]) raa[bank] = (1 << RaaWidth) - 1;
+      foreach (raa_peak[bank]) raa_peak[bank] = raa[bank];
+      foreach (acts_over[bank]) acts_over[bank] = 0;
     end
     raa_enabled = regs.enable;
     rh = regs;
@@ -672,12 +674,15 @@ class be_model;
       check_model(rc, $sformatf("be_act subch %0d", subch));
       bank = int'({act.rank, act.bank_group, act.bank});
       if (raa_enabled) begin
+        // Count the ACTs that find the bank at or above RAAMMT, until a report
+        // brings it below
+        if (raa[bank] >= int'(rh.raammt)) acts_over[bank]++;
         if (raa[bank] < (1 << RaaWidth) - 1) raa[bank]++;
         if (raa[bank] == int'(rh.raammt)) cover_hit("rh_bank_held");
         if (raa[bank] > raa_peak[bank]) raa_peak[bank] = raa[bank];
-        if (raa[bank] > int'(rh.raammt) + hold_margin) begin
-          error($sformatf("subch %0d: bank %0d activated with its count at %0d, above RAAMMT %0d and the margin of %0d",
-                          subch, bank, raa[bank], rh.raammt, hold_margin));
+        if (acts_over[bank] > hold_margin) begin
+          error($sformatf("subch %0d: bank %0d took %0d ACTs at or above RAAMMT %0d, margin %0d",
+                          subch, bank, acts_over[bank], rh.raammt, hold_margin));
         end
       end
     end
@@ -694,6 +699,7 @@ class be_model;
             raa[bank] = raa[bank] > int'(rh.ref_dec) ? raa[bank] - int'(rh.ref_dec) : 0;
           if (report.kind == RefManage && set == int'(report.rank) * NumBanksPerGroup + report.bank)
             raa[bank] = raa[bank] > int'(rh.raaimt) ? raa[bank] - int'(rh.raaimt) : 0;
+          if (raa[bank] < int'(rh.raammt)) acts_over[bank] = 0;
         end
       end
     end
@@ -712,7 +718,9 @@ class be_model;
       check_model(rc, $sformatf("manage subch %0d", subch));
     end else begin
       if (vif.manage_valid !== 1'b0) error($sformatf("subch %0d: manage_valid unknown", subch));
-      if (offer_seen) error($sformatf("subch %0d: management offer withdrawn before it was taken", subch));
+      if (offer_seen && rh.enable) begin
+        error($sformatf("subch %0d: management offer withdrawn before it was taken", subch));
+      end
       offer_seen  = 0;
       offer_since = Never;
       return;

@@ -1,9 +1,12 @@
 // Activation tracking test base
 
 // Program the tracking fields and RH_CTRL under QUIESCE, read them back and
-// release QUIESCE
+// release QUIESCE. Setting ENABLE loads every count with 1,023, and IDLE
+// rises again only when every set's requests have brought its counts below
+// RAAIMT, so IDLE is polled before QUIESCE is cleared.
 task automatic write_tracking(lmf_env env, csr_map csr, rh_regs_t regs, string what);
   bit reached;
+  int waited;
   quiesce_and_idle(env, csr, 20000, what, reached);
   if (reached) begin
     csr.write(env, CsrRhRaa, (32'(regs.raammt) << 16) | 32'(regs.raaimt));
@@ -14,6 +17,11 @@ task automatic write_tracking(lmf_env env, csr_map csr, rh_regs_t regs, string w
     csr.check(env, CsrRhDec, what);
     if (env.rh != regs) error($sformatf("%s: the bench did not see the tracking fields written", what));
     if (regs.enable) foreach (env.backend[subch]) env.backend[subch].clear_row_counts();
+    csr.wait_idle(env, 40000, what, waited);
+    if (waited >= 0) $display("[%0d] %s: IDLE %0d cycles after the writes", env.cycle(), what, waited);
+    foreach (env.backend[subch]) begin
+      foreach (env.backend[subch].raa[bank]) env.backend[subch].raa_peak[bank] = env.backend[subch].raa[bank];
+    end
   end
   csr.write(env, CsrCtrl, 32'h0);
   $display("[%0d] %s: tracking %s, RAAIMT %0d, RAAMMT %0d, REF_DEC %0d, ROW_MIN %0d, naming %s",

@@ -79,8 +79,22 @@ class rh_regs_test extends rh_test_base;
     csr.write(env, CsrErrStatus, 32'h1 << ErrStatusRefused);
 
     // ENABLE set: every set asks for management and IDLE stays low until
-    // every request is reported, so a protected write right after is refused
-    program_tracking(env, 1, name);
+    // every count is below RAAIMT, so a protected write meanwhile is refused
+    quiesce_and_idle(env, csr, 20000, name, reached);
+    if (!reached) return;
+    csr.write(env, CsrRhCtrl, 32'h3);
+    begin
+      bit idle;
+      bit [1:0] mode;
+      int waited;
+      csr.read_status(env, idle, mode);
+      if (idle) error($sformatf("%s: IDLE high right after ENABLE was set", name));
+      csr.write(env, CsrRhDec, dec_word(16, 8), 4'hf, idle);
+      csr.wait_idle(env, 40000, name, waited);
+      $display("[%0d] %s: IDLE %0d cycles after ENABLE was set", env.cycle(), name, waited);
+    end
+    csr.write(env, CsrCtrl, 32'h0);
+    csr.write(env, CsrErrStatus, 32'h1 << ErrStatusRefused);
     settle_tracking(env, 20000, {name, " after ENABLE"});
     read_counters(env, {name, " after ENABLE"});
 
