@@ -21,10 +21,18 @@ burst per cycle.
  |  lmf_admit      lmf_hazard           |-->| lmf_rob: order rings, two      |
  |  lmf_wbuf       lmf_bank_track       |   | banks of 64 lines, forwarding  |
  |  lmf_sched (age matrix, 3 stages)    |   +---------------+----------------+
- +------------------+-------------------+                   | lines
-                    | be_cmd x2 (credited)                  v
-                    v                              AXI R, coherent responses
-        DRAM command back end (outside the block)
+ +------^-----------+-------------------+                   | lines
+        | bank holds| be_cmd x2 (credited)                  v
+ +------+-------+   |                              AXI R, coherent responses
+ | lmf_rh_track |   |
+ |   x2         |   |
+ +--^--------+--+   |
+    | ACT and| management requests
+    | refresh|      |
+    | reports|      |
+ +--+--------v------v--+
+ |  DRAM command back end (outside the block)
+ +---------------------+
 ```
 
 ## Release 1.0 and later changes
@@ -34,7 +42,8 @@ Release 1.0 of the block has every feature of the table below, in the builds
 corruption or hang. Since the release, AXI writes are admitted only with
 their line's data, AXI reads and writes share one cap per bank, the entries a
 coherent request waits for are scheduled with it, and the block is aware of
-same-bank refresh, the first of the requirements' later features. Each port's
+same-bank refresh, the first of the requirements' later features, and tracks
+row-hammer activations, the second. Each port's
 read queues now hold as many lines as its order ring, so a backlog in one
 subchannel never stops its lines for the other. The ROB line rule decides from
 registered counts, a full bank hands its last place to the ports in turn, and
@@ -59,6 +68,7 @@ block misses, and the limits of its checks, are in Known issues.
 | Coherent port: credits returned per request, quiesce handshake, ReadLine, WriteFull, WritePartial, a bounded WriteAck wait | default |
 | QoS: token buckets, weighted shares across both subchannels, latency timers | default |
 | Same-bank refresh awareness: per-set refresh levels from the back end, the work of a due set held back (SCH_BANK.REFRESH_AWARE) for at most SCH_BANK.HOLD_LIMIT cycles per rise of the level so that the set runs empty, and a per-set idle output to the back end | both |
+| Row-hammer activation tracking: a rolling activation count per bank from the back end's activation and refresh reports, one management request per bank set offered in turn, with the most activated row of each bank named by an 8-entry tracker per bank in register-file macros, and a hold of a bank's row misses while its count is at RAAMMT (RH_CTRL, RH_RAA, RH_DEC) | both |
 | APB4 registers, quiesce and IDLE (AR still taken while an accepted write owes W data), refusal of illegal settings, error status with the address of every error kind and an overflow flag, interrupt | both |
 
 The C register header is `include/lmf_regs.h`.
@@ -72,11 +82,11 @@ The C register header is `include/lmf_regs.h`.
 | `make test BUILD=min` | The suite on the min build (no coherent port, forwarding or QoS) |
 | `make test TEST=coh_starve SEED=11` | One test on one seed (`BUILD=min` for the min build) |
 | `make test TEST=dt_sweep` | Sweeps the dynamic-threshold alphas and prints measured class occupancy next to the model's |
-| `make unit` | Unit benches of the scheduler, the ROB, the write buffer and the RAM FIFO of the read queues |
+| `make unit` | Unit benches of the scheduler, the ROB, the write buffer, the RAM FIFO of the read queues and the row-hammer tracker |
 | `make elab` | Elaboration for synthesis: no latch, loop, undriven or multiply driven net |
 | `make coverage` | The suite lines of `dv/coverage/runs.txt` under Verilator (one seed of every test and build, and one more seed that reaches a branch the others miss): line, branch and cover-point coverage against 90% |
 | `make coverage COVERAGE_RUNS=dv/tests/suite.txt` | The same on every line of the suite (outside CI) |
-| `make formal` | Proofs of the age matrix, starvation counters, free list, credit counter and hazard tails at 8 entries |
+| `make formal` | Proofs of the age matrix, starvation counters, free list, credit counter and hazard tails at 8 entries, and of the row-hammer request state at 2 and 8 bank sets |
 | `make mutants` | Plants each one-line fault of `dv/mutants/table.tsv` in a scratch copy and runs its test, after a pass of each test on the unmutated design (taken from `make test` when no source has changed since) |
 | `make synth` | Synthesis of both builds at the ASAP7 slow corner (outside CI) |
 | `make gate` | The synthesized netlists of both builds in the simulator: reset from an unknown state, then `rd_smoke` and `wr_random` (outside CI, after `make synth`) |
@@ -129,7 +139,7 @@ unless stated.
 | Coherent read data, back-end return to ReadData | at most 40 cycles (the specification's bound) | 6 to 16 cycles in `coh_random` and `release_soak`, 21 in `coh_rsp_mix` with returns of two lines a cycle and WriteAcks owed; 35 to the ROB's output in the full-rate phase of the ROB bench | `make test TEST=coh_rsp_mix`, `make unit` |
 | Turns at a full bank's last place | every port with an eligible head at least once in every 16 W + 1 takings (the specification's rule) | no wrong turn among 727 judged in `bank_share` and 347 in `refresh_sb_stream`; longest run 16 at equal weights and 48 at 3:1, where port 0 takes 75.2% of 2,000 places | `make test TEST=bank_share SEED=n` |
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 68 of 68 cover points; min: 99.9%, 95.8%, 62 of 68 (the 6 coherent points cannot occur) | `make coverage` |
-| Formal proofs at 8 entries and 4 banks | every property proved | 7 of 7 proved without a bound (PDR or k-induction) in under a minute | `make formal` |
+| Formal proofs at 8 entries and 4 banks | every property proved | 9 of 9 proved without a bound (PDR or k-induction), the longest in 89 s | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 39 mutants: 33 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+106 ps default, +79 ps min); the netlist before repair misses by 378.3 ps (default) and 353.7 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 345.7 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
 | Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -13.8 ps (subchannel) and -20.3 ps (min subchannel), both misses, see Known issues; every other unit +432.2 ps or more; worst hold slack at BC +26.2 ps; the port, subchannel and ROB of both builds and the coherent port were laid out again on the design as it stands | `make pnr`, `make pnr BUILD=min` |
