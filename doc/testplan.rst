@@ -68,7 +68,8 @@ line in the order received: a write updates the memory image when it arrives
 and a read captures its data when it arrives. A read returns after a latency
 drawn per read, counted from the cycle its bank can start it, so returns come
 back out of order. Returns, credit pulses and bank events are sent one per
-cycle each, earliest due first.
+cycle each, earliest due first, except that credits go in command order
+unless a test asks for the earliest due credit.
 
 Bank timing is kept per bank. A command starts once its bank is ready and
 neither its rank nor its set is in refresh, and it keeps the bank busy for the
@@ -1410,11 +1411,24 @@ activated it.
        subchannel performs no operation
    * - dispatch_rate_rh
      - The traffic of ``dispatch_rate`` with same-bank refresh, first with
-       tracking off and then, from the same generator state, with RAAIMT 32
-       and REF_DEC 16
+       tracking off and then, from the same generator state and the same
+       state of the back ends' draws, with RAAIMT 32 and REF_DEC 16. In both
+       windows the back end keeps each credit until its command's ACT and
+       returns the earliest due credit first
      - At least 0.97 picks per cycle in each subchannel in both windows, the
        rate with tracking on within 0.01 of the rate off, and at least one
-       operation per subchannel
+       operation per subchannel. Each window prints its cycles without a
+       pick by cause, its refreshes and operations, and the commands that
+       waited for them
+
+In ``dispatch_rate_rh`` an operation starts 2 cycles after its take,
+whatever its set holds, so a command of the set that is already in the back
+end waits up to t_RFM for its ACT and keeps its credit that long. Returned in
+command order, that credit would hold back the credits of every later
+command, and the block would run out of credits for about 30 cycles after
+such an operation. The interface does not ask for that order, and a back end
+that queues commands per bank frees their places out of order, so the test
+has the model return the earliest due credit.
 
 The bench's own checks in ``rh_single`` and ``rh_double`` follow from the
 naming rule: the bank activates nothing but the pattern's rows, so the tracker

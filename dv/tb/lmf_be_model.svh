@@ -154,6 +154,11 @@ class be_model;
   // comparison of the two
   bit credit_after_act = 0;
 
+  // Return the earliest due credit rather than the oldest command's. A command
+  // that waits for an operation of its set keeps its credit until its ACT, and
+  // in command order it would hold back the credits of every later command.
+  bit credits_by_due = 0;
+
   // Tracking fields as the bench last saw them written, for the count mirror
   rh_regs_t rh;
   int hold_margin = 25;
@@ -274,6 +279,20 @@ class be_model;
   longint unsigned ref_reports_sent;
   longint unsigned worst_manage_start;
   longint unsigned worst_report_delay;
+
+  // Commands that waited for an operation or a refresh of their set and the
+  // cycles they waited, cycles in which a due credit stood behind one that
+  // was not, the cycles from each take to its operation and the operations
+  // that started later than the start delay, and cycles with a bank's count
+  // at or above RAAMMT
+  longint unsigned manage_delayed_commands;
+  longint unsigned manage_delay_cycles;
+  longint unsigned refresh_delayed_commands;
+  longint unsigned refresh_delay_cycles;
+  longint unsigned credit_blocked_cycles;
+  longint unsigned manage_wait_cycles;
+  longint unsigned manage_late_starts;
+  longint unsigned held_cycles;
 
   longint unsigned commands;
   longint unsigned read_commands;
@@ -686,6 +705,16 @@ class be_model;
         end
       end
     end
+
+    // Count the cycles with a bank at RAAMMT
+    if (raa_enabled) begin
+      foreach (raa[held]) begin
+        if (raa[held] >= int'(rh.raammt)) begin
+          held_cycles++;
+          break;
+        end
+      end
+    end
     if (vif.ref_valid === 1'b1) begin
       report = vif.ref_report;
       rc = lmf_model_rh_ref(subch, report.kind, report.rank, report.bank, cycle);
@@ -870,8 +899,17 @@ class be_model;
       cover_hit($sformatf("be_refresh_delay_rank%0d", rank));
     end
     if (set_in_refresh(set, start)) begin
+      longint unsigned asked = start;
+      bit manage = start >= set_refresh_start[set] && set_refresh_kind[set] == SetManage;
       start = (start >= set_refresh_start[set] ? set_refresh_start[set] : set_refresh_before[set]) +
           longint'(set_refresh_length);
+      if (manage) begin
+        manage_delayed_commands++;
+        manage_delay_cycles += start - asked;
+      end else begin
+        refresh_delayed_commands++;
+        refresh_delay_cycles += start - asked;
+      end
       set_refresh_delays++;
       cover_hit($sformatf("be_set_refresh_delay_rank%0d", rank));
     end
@@ -944,6 +982,7 @@ class be_model;
   // Outputs for the cycle after the edge just sampled
   function void drive();
     int pick;
+    int credit;
     longint unsigned next = sampled_cycle + 1;
     longint unsigned busy;
     be_ret_t ret;
@@ -979,14 +1018,28 @@ class be_model;
 
     // Credit pulse
     credit_now = 0;
-    if (credits.size() > 0 && credits[0].due <= next) begin
+    credit = -1;
+    if (credits_by_due) begin
+      foreach (credits[i]) begin
+        if (credits[i].due <= next && (credit < 0 || credits[i].due < credits[credit].due)) credit = i;
+      end
+    end else if (credits.size() > 0 && credits[0].due <= next) begin
+      credit = 0;
+    end
+    if (credit >= 0) begin
       credit_now = 1;
-      driving_stale_credit = credits[0].epoch != epoch;
-      void'(credits.pop_front());
+      driving_stale_credit = credits[credit].epoch != epoch;
+      credits.delete(credit);
       vif.cmd_credit <= 1'b1;
     end else begin
       driving_stale_credit = 0;
       vif.cmd_credit <= 1'b0;
+      foreach (credits[i]) begin
+        if (credits[i].due <= next) begin
+          credit_blocked_cycles++;
+          break;
+        end
+      end
     end
 
     // Bank event with the cycles still to wait
@@ -1095,6 +1148,8 @@ class be_model;
                         subch, set, request.taken, next, manage_start_limit));
       end
       if (next - request.taken > worst_manage_start) worst_manage_start = next - request.taken;
+      manage_wait_cycles += next - request.taken;
+      if (next > request.taken + longint'(manage_start_delay)) manage_late_starts++;
       start_set_refresh(set, next, SetManage);
       last_manage_start[set] = next;
       if (request.epoch == epoch) set_taken[set] = 0;

@@ -72,6 +72,9 @@ class lmf_env;
   int resets;
   bit in_reset;
 
+  // Process that samples every edge, which makes the back ends' draws
+  process sampler;
+
   // CTRL.QUIESCE as the ports see it, and the AR and AW handshakes each port
   // took while it was set: ARs while some port owed W beats (allowed), ARs
   // while no port owed any and AWs (both refused by the rule)
@@ -259,6 +262,7 @@ class lmf_env;
     bit block_reset;
     longint owed_total;
     int rc;
+    if (sampler == null) sampler = process::self();
 
     // Start of a block reset
     block_reset = !sys.rst_n || sys.reset_pulse;
