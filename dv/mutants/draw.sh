@@ -131,6 +131,9 @@ unit_test() {
     lmf_qos*) echo "bw_share 1 default" ;;
     lmf_admit_class) echo "dt_sweep 1 default" ;;
     lmf_rst_sync) echo "reset_mid_traffic 1 default" ;;
+    lmf_csr_rh) echo "rh_regs 1 default" ;;
+    lmf_sched_hold) echo "rh_hold 1 default" ;;
+    lmf_rh_*) echo "rh_rows 1 default" ;;
     lmf_axi_wr | lmf_wbuf | lmf_hazard | lmf_admit* | lmf_subch | lmf_top | lmf_sched*) echo "wr_random 1 default" ;;
     *) echo "rd_random 1 default" ;;
   esac
