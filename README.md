@@ -133,7 +133,7 @@ unless stated.
 | Mutants | every one killed or proved equivalent, at most two waived | 39 mutants: 33 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+106 ps default, +79 ps min); the netlist before repair misses by 378.3 ps (default) and 353.7 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 345.7 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
 | Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -13.8 ps (subchannel) and -20.3 ps (min subchannel), both misses, see Known issues; every other unit +432.2 ps or more; worst hold slack at BC +26.2 ps; the port, subchannel and ROB of both builds and the coherent port were laid out again on the design as it stands | `make pnr`, `make pnr BUILD=min` |
-| Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, the port of both builds again after the write admission rework and the subchannel and the CSR of both builds again with same-bank refresh awareness and its hold limit | `make pnr-equiv` |
+| Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL; the port, the subchannel and the ROB of both builds and the coherent port were proved again on the design as it stands | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed, on the design as it stands | `make gate` |
 
 Not run: simulation of a routed netlist, a layout of the whole block in one
