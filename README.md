@@ -142,8 +142,8 @@ unless stated.
 | Formal proofs at 8 entries and 4 banks | every property proved | 9 of 9 proved without a bound (PDR or k-induction), the longest in 89 s | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 39 mutants: 33 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+106 ps default, +79 ps min); the netlist before repair misses by 378.3 ps (default) and 353.7 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 345.7 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
-| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 6 units of the default build and 4 of the min build: every one routed with no DRC violation; worst setup slack at WC -13.8 ps (subchannel) and -20.3 ps (min subchannel), both misses, see Known issues; every other unit +432.2 ps or more; worst hold slack at BC +26.2 ps; the port, subchannel and ROB of both builds and the coherent port were laid out again on the design as it stands | `make pnr`, `make pnr BUILD=min` |
-| Equivalence of each routed unit netlist with its RTL | proved | all 10 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL; the port, the subchannel and the ROB of both builds and the coherent port were proved again on the design as it stands | `make pnr-equiv` |
+| Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 7 units of the default build and 5 of the min build: every one routed with no DRC violation and met setup and hold at both corners; worst setup slack at WC +43.5 ps (min subchannel) and +72.3 ps (subchannel), every other unit +432.2 ps or more; worst hold slack at BC +16.3 ps (activation tracker); the subchannel, CSR and activation tracker of both builds were laid out on the design as it stands, the port, the ROB and the coherent port on the design just before activation tracking, which did not change them | `make pnr`, `make pnr BUILD=min` |
+| Equivalence of each routed unit netlist with its RTL | proved | all 12 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, each on the design it was laid out from (see the layout row) | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed, on the design as it stands | `make gate` |
 
 Not run: simulation of a routed netlist, a layout of the whole block in one
@@ -212,18 +212,15 @@ completes.
   (`syn/README.rst`, What still fails in the netlist). Registering the bank
   flags a cycle ahead, as the ROB line rule now is, would take the turn off
   the path.
-- The layout of the subchannel misses setup at WC in both builds after two
-  attempts on the design as it stands: by 13.8 ps (default, 2 endpoints,
-  total -26.9 ps) and 20.3 ps (min, 1 endpoint). Both paths run from the
-  ROB's freed-line input through the ROB line rule's count of freed lines
-  into the registered room of a port, with about 470 ps of hold buffers that
-  the early input budget makes layout add on the same path (`syn/README.rst`,
-  Layout). The first attempt missed by 32.1 ps in the min build on the
-  scheduler field input, which a register in the subchannel now takes off
-  the path, and met the clock by +29.8 ps in the default build. Evaluating
-  the rule for each pattern of the cycle's two freed lines from registered
-  counts, and selecting by the freed lines last, would take the count off
-  the path. Every other unit meets the clock at both corners.
+- The subchannel's layout meets the clock by only 43.5 ps in the min build,
+  on the path from the ROB's freed-line input through the ROB line rule's
+  count of freed lines into the registered room of a port. The layout of the
+  design just before the activation hold, which does not touch that path,
+  missed by 13.8 ps (default) and 20.3 ps (min) there, so the margin is
+  within the spread between layout runs (`syn/README.rst`, Layout).
+  Evaluating the rule for each pattern of the cycle's two freed lines from
+  registered counts, and selecting by the freed lines last, would take the
+  count off the path.
 - The layout is unit by unit. The paths between units are timed at each
   unit's ports with 70% of the period on each side, and the top-level route,
   the reset synchronizer and the few gates of `lmf_top` are not laid out.
