@@ -1410,16 +1410,20 @@ activated it.
        fails when a bank's count reaches RAAMMT during the traffic or a
        subchannel performs no operation
    * - dispatch_rate_rh
-     - The traffic of ``dispatch_rate`` with same-bank refresh, first with
-       tracking off and then, from the same generator state and the same
-       state of the back ends' draws, with RAAIMT 32 and REF_DEC 16. In both
-       windows the back end keeps each credit until its command's ACT and
-       returns the earliest due credit first
+     - The traffic of ``dispatch_rate`` with same-bank refresh, once with
+       tracking off and once with RAAIMT 32 and REF_DEC 16, each from the
+       same state. Before each window the block is reset, the tracking
+       fields are written under quiesce (ENABLE only in the second) and,
+       6,000 cycles after reset, the back end closes every row and restarts
+       its refresh schedule. Both windows replay the same generator state
+       and the same state of the back ends' draws. The back end keeps each
+       credit until its command's ACT and returns the earliest due credit
+       first
      - At least 0.97 picks per cycle in each subchannel in both windows, the
        rate with tracking on within 0.01 of the rate off, and at least one
        operation per subchannel. Each window prints its cycles without a
        pick by cause, its refreshes and operations, and the commands that
-       waited for them
+       waited for them, and the test prints both rates and their difference
 
 In ``dispatch_rate_rh`` an operation starts 2 cycles after its take,
 whatever its set holds, so a command of the set that is already in the back
@@ -1429,6 +1433,19 @@ command, and the block would run out of credits for about 30 cycles after
 such an operation. The interface does not ask for that order, and a back end
 that queues commands per bank frees their places out of order, so the test
 has the model return the earliest due credit.
+
+Two windows of ``dispatch_rate_rh`` measured one after the other, with
+tracking off in both, differ by up to 0.017 in the default build, which is
+more than the slack of the comparison. The test therefore brings both windows
+to the same state. Refresh is stopped during the setup and restarted with
+the traffic, so that both windows see the same refresh schedule from the same
+point of their traffic. The operations that ENABLE starts take about 4,550
+cycles, and the setup must end at least 400 cycles before the window starts,
+so that dropping the back end's spacing history breaks none of its rules. With tracking off in both windows the two rates agree exactly, so the
+difference that the test prints is the cost of tracking. That cost still
+depends on the traffic that follows the first pick it changes. Started a
+cycle or two later after reset, seed 1 of the default build shows a cost of
+0.007 to 0.013 per subchannel.
 
 The bench's own checks in ``rh_single`` and ``rh_double`` follow from the
 naming rule: the bank activates nothing but the pattern's rows, so the tracker

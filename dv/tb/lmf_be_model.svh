@@ -417,6 +417,34 @@ class be_model;
     end
   endfunction
 
+  // Return the banks and the same-bank schedule to their state at the start
+  // of a run, for a test that measures twice from the same state. Every row
+  // is closed, the spacing history is dropped and each set falls due at its
+  // own offset from now. The back end must hold nothing, and the last
+  // refresh or operation of each set must lie outside the spacing rules, so
+  // that dropping the history breaks none of them.
+  function void restart_banks(longint unsigned now);
+    if (!holds_nothing() || events.size() > 0 || manage_outstanding() || ref_reports.size() > 0 ||
+        act_issued.size() > 0 || act_reports.size() > 0) begin
+      error($sformatf("subch %0d: back end still busy at the restart of its banks", subch));
+    end
+    foreach (bank_ready[bank]) begin
+      if (bank_ready[bank] > now) error($sformatf("subch %0d: bank %0d busy at the restart", subch, bank));
+      row_open[bank] = 0;
+    end
+    for (int set = 0; set < NumBankSets; set++) begin
+      if (set_refreshed[set] && set_refresh_start[set] + longint'(set_op_spacing) > now) begin
+        error($sformatf("subch %0d: set %0d refreshed %0d cycles before the restart", subch, set,
+                        now - set_refresh_start[set]));
+      end
+      set_refreshed[set] = 0;
+      set_refresh_before[set] = Never;
+      set_refresh_starts[set].delete();
+      last_manage_start[set] = Never;
+    end
+    start_same_bank(now);
+  endfunction
+
   // Leave the due times to the test
   function void stop_due_times();
     for (int set = 0; set < NumBankSets; set++) next_due[set] = Never;

@@ -3,6 +3,8 @@
 class dispatch_rate_rh_test extends dispatch_rate_test;
   real rates_off[NumSubch];
   real slack = 0.01;
+  int setup = 6000;
+  int setup_margin = 400;
 
   typedef enum int {
     EarlyRefreshes,
@@ -156,18 +158,58 @@ class dispatch_rate_rh_test extends dispatch_rate_test;
     mark(env, 1);
   endtask
 
-  // Run the window with tracking off, then again on the same stimulus with
-  // tracking on at RAAIMT 32 and REF_DEC 16. The back ends' draws restart
-  // from the same state too, so that the two windows differ only by tracking
-  // as long as the picks agree.
+  // Reset the block and the back ends, program the tracking fields and
+  // wait out the setup, so that each window starts at the same cycle after
+  // reset with the banks closed and the refresh schedule restarted. Only
+  // ENABLE differs between the windows.
+  task prepare(lmf_env env, csr_map csr, rh_regs_t regs);
+    longint unsigned open;
+    string label = regs.enable ? "on" : "off";
+
+    // Stop refresh and reset the block
+    foreach (env.backend[subch]) env.backend[subch].stop_due_times();
+    env.reset_block(8);
+    csr.reset();
+    open = env.cycle();
+    env.wait_open();
+    $display("[%0d] %s: block reset for the window with tracking %s", env.cycle(), name, label);
+
+    // Program the fields and wait for the operations that ENABLE starts
+    write_tracking(env, csr, regs, name);
+    if (regs.enable) wait_tracking_settled(env, setup, {name, " after ENABLE"});
+
+    // Leave the setup the same length in both windows. The margin keeps the
+    // last operation outside the set's spacing when its history is dropped.
+    if (env.cycle() + longint'(setup_margin) > open + longint'(setup)) begin
+      error($sformatf("%s: setup with tracking %s ran %0d cycles, beyond %0d", name, label,
+                      env.cycle() - open, setup - setup_margin));
+    end
+    while (env.cycle() < open + longint'(setup)) @(posedge env.sys.clk);
+    foreach (env.backend[subch]) env.backend[subch].restart_banks(env.cycle());
+    $display("[%0d] %s: banks closed and refresh restarted, %0d cycles after reset", env.cycle(),
+             name, env.cycle() - open);
+  endtask
+
+  // Run the window with tracking off, then again from the same state with
+  // tracking on at RAAIMT 32 and REF_DEC 16. Both windows replay the same
+  // generator state and the same state of the back ends' draws, so that
+  // they differ only by tracking as long as the picks agree.
   virtual task run(lmf_env env);
     process thread = process::self();
-    string state = thread.get_randstate();
-    string backend_state = env.sampler.get_randstate();
+    string state;
+    string backend_state;
     csr_map csr = new(env.build_name == "min");
     rh_regs_t regs = rh_regs_default();
     rh_tally tally = new();
+    real difference;
+    regs.name_enable = 1;
+    regs.raaimt = RaaWidth'(32);
+    regs.ref_dec = RaaWidth'(16);
 
+    // Measure with tracking off
+    prepare(env, csr, regs);
+    state = thread.get_randstate();
+    backend_state = env.sampler.get_randstate();
     $display("[%0d] %s: tracking off", env.cycle(), name);
     fork
       measure(env);
@@ -176,15 +218,12 @@ class dispatch_rate_rh_test extends dispatch_rate_test;
     report_costs(env, "off");
     rates_off = rates;
 
+    // Measure with tracking on
     regs.enable = 1;
-    regs.name_enable = 1;
-    regs.raaimt = RaaWidth'(32);
-    regs.ref_dec = RaaWidth'(16);
-    write_tracking(env, csr, regs, name);
-    wait_tracking_settled(env, 20000, {name, " after ENABLE"});
-    tally.start(env);
+    prepare(env, csr, regs);
     thread.set_randstate(state);
     env.sampler.set_randstate(backend_state);
+    tally.start(env);
     $display("[%0d] %s: tracking on", env.cycle(), name);
     fork
       measure(env);
@@ -193,11 +232,13 @@ class dispatch_rate_rh_test extends dispatch_rate_test;
     report_costs(env, "on");
     tally.print(env, name);
 
+    // Compare the windows
     foreach (rates[subch]) begin
-      $display("%s: subch %0d %0.3f picks per cycle with tracking on, %0.3f off", name, subch,
-               rates[subch], rates_off[subch]);
+      difference = rates[subch] - rates_off[subch];
+      $display("%s: subch %0d %0.4f picks per cycle with tracking on, %0.4f off, on minus off %0.4f",
+               name, subch, rates[subch], rates_off[subch], difference);
       if (rates[subch] + slack < rates_off[subch]) begin
-        error($sformatf("%s: subch %0d at %0.3f with tracking on, %0.3f off", name, subch,
+        error($sformatf("%s: subch %0d at %0.4f with tracking on, %0.4f off", name, subch,
                         rates[subch], rates_off[subch]));
       end
       if (tally.ops(env, subch) == 0) begin
