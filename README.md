@@ -127,8 +127,8 @@ unless stated.
 | Sustained dispatch, random reads, 3 ports, one AXI ID per port | at least 0.97 per subchannel per cycle | 0.690 to 0.758 (default) and 0.911 to 0.953 (min) on seeds 1 to 20, see Known issues | `make test TEST=dispatch_rate_one_id SEED=n` |
 | Coherent wait, admission to dispatch, AXI ports saturating one bank with row hits | at most 256 cycles (the specification's bound is 244) | 217 to 227 cycles on seeds 1 to 10, with 4 of the 16 coherent reads per subchannel on the saturated bank; 408 cycles with all 16 there (`coh_starve`, see Known issues) | `make test TEST=coh_latency SEED=n` |
 | Coherent wait, AXI ports saturating one bank with row-hit writes, or reads and writes | at most 256 cycles | 214 to 227 cycles (`coh_latency_writes`, seeds 1 to 10) and 217 to 227 cycles (`coh_latency_mixed`, seeds 1 to 10) | `make test TEST=coh_latency_mixed SEED=n` |
-| Coherent wait with AXI entries ahead on the coherent request's line, and beside a stream of AXI reads and partial writes to a coherent write's line | at most 256 cycles | 215 to 224 cycles (`coh_mark`, seeds 1 to 5) | `make test TEST=coh_mark SEED=n` |
-| Coherent wait while an AXI master holds back a write's W data for 5,000 cycles | at most 256 cycles | 225 to 249 cycles (`w_withhold`, seeds 1 to 3, where the home node also reads and writes the held line) | `make test TEST=w_withhold SEED=n` |
+| Coherent wait with AXI entries ahead on the coherent request's line, and beside a stream of AXI reads and partial writes to a coherent write's line | at most 256 cycles | 217 to 227 cycles (`coh_mark`, seeds 1 to 5); seeds 1, 2, 4 and 5 fail the test's own check that the AXI stream episodes delay the coherent write, see Known issues | `make test TEST=coh_mark SEED=n` |
+| Coherent wait while an AXI master holds back a write's W data for 5,000 cycles | at most 256 cycles | 204 and 225 cycles (`w_withhold`, seeds 1 and 2, where the home node also reads and writes the held line); seed 3 misses with 258 cycles, see Known issues | `make test TEST=w_withhold SEED=n` |
 | Sustained dispatch, random reads, 3 ports, same-bank refresh with REFRESH_AWARE set | at least 0.97 per subchannel per cycle | 0.972 or more on 18 of the 20 runs (seeds 1 to 10 of each build); seeds 1 and 10 of the default build give 0.963 and 0.969, see Known issues | `make test TEST=refresh_sb SEED=n` |
 | Same-bank refreshes forced at their deadline, row hits queued to every set | fewer with REFRESH_AWARE set than with it clear, no missed deadline | 0 with it set against 16 per subchannel with it clear, in reads and in reads and writes (`refresh_sb_busy`, seeds 1 to 3 default, seed 1 min); on random reads neither setting forces one | `make test TEST=refresh_sb_busy SEED=n` |
 | Coherent wait with same-bank refresh, AXI ports saturating one bank | at most 256 cycles (the specification's bound is 218) | 141 to 149 cycles (`coh_latency_sb`, seeds 1 to 5) | `make test TEST=coh_latency_sb SEED=n` |
@@ -138,6 +138,9 @@ unless stated.
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.991 lines per cycle | `make unit` |
 | Coherent read data, back-end return to ReadData | at most 40 cycles (the specification's bound) | 6 to 16 cycles in `coh_random` and `release_soak`, 21 in `coh_rsp_mix` with returns of two lines a cycle and WriteAcks owed; 35 to the ROB's output in the full-rate phase of the ROB bench | `make test TEST=coh_rsp_mix`, `make unit` |
 | Turns at a full bank's last place | every port with an eligible head at least once in every 16 W + 1 takings (the specification's rule) | no wrong turn among 727 judged in `bank_share` and 347 in `refresh_sb_stream`; longest run 16 at equal weights and 48 at 3:1, where port 0 takes 75.2% of 2,000 places | `make test TEST=bank_share SEED=n` |
+| Coherent wait with row-hammer tracking on and the saturated bank hammered | at most 256 cycles | COHRH | `make test TEST=coh_latency_rh SEED=n` |
+| Activations of a held bank beyond RAAMMT | at most 25 plus H, the specification's margin | RHHOLD | `make test TEST=rh_hold SEED=n` |
+| Sustained dispatch with row-hammer tracking on (RAAIMT 32, REF_DEC 16) against off, from the same state | at least 0.97 per subchannel, within 0.01 of the off figure | 0.975 or more on; 0.0065 to 0.0084 below off on seeds 1 to 3 of the default build and 0.0012 to 0.0020 on seed 2 of the min build, with 26 to 30 management operations per subchannel in the window; seed 1 of the default build gives 0.0131 when its traffic starts 2,000 cycles later, see Known issues | `make test TEST=dispatch_rate_rh SEED=n` |
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 68 of 68 cover points; min: 99.9%, 95.8%, 62 of 68 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 9 of 9 proved without a bound (PDR or k-induction), the longest in 89 s | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 39 mutants: 33 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
@@ -194,6 +197,20 @@ completes.
   other 18 runs of the two builds pass, the lowest at 0.972. Under
   Verilator, where each seed draws another random case, seeds 1, 7 and 10
   of the default build pass, the lowest at 0.970 (seed 7).
+- Two tests that passed before the closure of the read queues, the ROB line
+  rule, the turn at a full bank and the coherent release fail since, and
+  are marked `known`. `w_withhold` seed 3 measures a coherent read that
+  waits 258 cycles from admission to dispatch (admitted in cycle 5,982),
+  above the 256-cycle target, while the AXI master holds back its W data;
+  seeds 1 and 2 give 225 and 204 cycles. `coh_mark` seeds 1, 2, 4 and 5 find
+  only 1 of their 3 stream episodes effective, the test's own check that
+  the AXI stream to a coherent write's line was still queued when the
+  coherent write arrived; every coherent wait there is at most 227 cycles.
+  Both fail in the same way on the design before the scheduler fields and
+  the weights were copied through registers, so they come from that closure
+  work. Why the read in `w_withhold` waits 2
+  cycles longer than the target is not yet known: the specification's bound
+  for this case is 244 cycles.
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
@@ -256,6 +273,42 @@ completes.
   lighter port back at a full bank, because a port that waits for another's
   run stops counting for the share after 15 cycles, so the runs carry the
   weights there.
+- The cost of row-hammer tracking to the pick rate sits close to the
+  requirements' 0.01. `dispatch_rate_rh` measures both windows from a reset
+  of the block with the same traffic and back-end state, and a control with
+  tracking off in both gives the same figure twice. With tracking on
+  (RAAIMT 32, REF_DEC 16) every window gives at least 0.975, and the default
+  build loses 0.0065 to 0.0084 on seeds 1 to 3, about 0.008 on average. The
+  loss comes from the 26 to 30 management operations per subchannel in the
+  window: 12 to 21 commands wait about 45 cycles each behind an operation of
+  their set and keep their ROB lines, and the ROB line rule then refuses
+  more heads (in the default build, with 48 AXI lines per half, against 64
+  in the min build, which loses 0.002). One window is one sample: seed 1
+  gives 0.0131 when its traffic starts 2,000 cycles later. The three
+  default-build lines stay marked `known`. The first attempt found a
+  back-end model that returned credits in command order, which starved the
+  block while an operation delayed an ACT (0.941 to 0.953 before). The
+  other tracking tests still return credits in command order.
+- `rh_hold` seed 2 of the min build fails its own check that a row hit
+  reaches the held bank. Port 1, which should send the row hits, holds its
+  64 outstanding reads for the whole hold (4,426 cycles), all behind a read
+  of a row that was closed when it was sent: that read is held as a row miss,
+  and the port's later reads of the same IDs wait behind it. The hold itself
+  keeps to the rule (0 ACTs while held, count at most RAAMMT), and seed 1 of
+  the default build passes with 2 row hits in 3,935 held cycles. A version of
+  the test that let port 1 read only an open row passed its row-hit check but
+  held the bank only 118 cycles on that seed, so the stimulus needs more work.
+- The aggressor tracker's guarantee holds only until a tracker count of the
+  bank saturates at 1,023. Counts fall only at management operations, so a
+  row hammered at a rate that refreshes keep below RAAIMT can reach the top
+  (`interface.rst`, Activation tracking).
+- The block cannot bound the activations of row hits that the back end
+  performs after it has closed or changed the bank's row without a bank
+  event (H in the specification's margin); firmware must add the back end's
+  own bound to the margin of 25.
+- The proof of activation tracking covers the counts and the request state
+  at 2 and 8 bank sets. The tracker's RAM pipeline has no proof; the unit
+  bench checks every word and flop against its own reference.
 - No proof covers the registered ROB line rule or the turn at a full bank.
   They are checked by concurrent assertions in the simulator, by the turn
   checker of `bank_share`, `bank_turn` and `refresh_sb_stream`, and by the
