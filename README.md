@@ -207,10 +207,11 @@ completes.
   the AXI stream to a coherent write's line was still queued when the
   coherent write arrived; every coherent wait there is at most 227 cycles.
   Both fail in the same way on the design before the scheduler fields and
-  the weights were copied through registers, so they come from that closure
-  work. Why the read in `w_withhold` waits 2
-  cycles longer than the target is not yet known: the specification's bound
-  for this case is 244 cycles.
+  the weights were copied through registers. A search over the history finds
+  `w_withhold` seed 3 passing with the turn at a full bank alone and with the
+  coherent release queue alone, and failing once both are in. Why the read
+  waits 2 cycles longer than the target is not yet known: the
+  specification's bound for this case is 244 cycles.
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
