@@ -144,7 +144,7 @@ unless stated.
 | Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 68 of 68 cover points; min: 99.9%, 95.8%, 62 of 68 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 9 of 9 proved without a bound (PDR or k-induction), the longest in 89 s | `make formal` |
 | Mutants | every one killed or proved equivalent, at most two waived | 39 mutants: 33 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
-| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+106 ps default, +79 ps min); the netlist before repair misses by 378.3 ps (default) and 353.7 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 345.7 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
+| Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+32 ps default, +104 ps min); the netlist before repair misses by 296.9 ps (default) and 233.2 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 343.5 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
 | Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 7 units of the default build and 5 of the min build: every one routed with no DRC violation and met setup and hold at both corners; worst setup slack at WC +43.5 ps (min subchannel) and +72.3 ps (subchannel), every other unit +432.2 ps or more; worst hold slack at BC +16.3 ps (activation tracker); the subchannel, CSR and activation tracker of both builds were laid out on the design as it stands, the port, the ROB and the coherent port on the design just before activation tracking, which did not change them | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 12 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, each on the design it was laid out from (see the layout row) | `make pnr-equiv` |
 | Gate level, synthesized netlist from an unknown start | every control output known after reset; the suite test passes as on the RTL | both builds: reset check passed, `rd_smoke` and `wr_random` (seed 1) passed, on the design as it stands | `make gate` |
@@ -221,11 +221,11 @@ completes.
   to 1,823 cycles under saturating traffic, with or without the held W data,
   while every coherent request meets 256 cycles.
 - The written netlist of the whole design misses 2.78 ns before layout repair
-  by 378.3 ps (default) and 353.7 ps (min) between registers. The ROB line
+  by 296.9 ps (default) and 233.2 ps (min) between registers. The ROB line
   rule is off these paths now. They start at bank tracking's copy of the bank
   cap or at the registered admission and run through the bank flags and the
   turn at a full bank's last place into the hazard CAM. In the default build
-  the back-end return reaches the ROB's coherent release queue 345.7 ps too
+  the back-end return reaches the ROB's coherent release queue 343.5 ps too
   late, behind a high-fanout net that the netlist leaves unsized
   (`syn/README.rst`, What still fails in the netlist). Registering the bank
   flags a cycle ahead, as the ROB line rule now is, would take the turn off
