@@ -141,9 +141,9 @@ unless stated.
 | Coherent wait with row-hammer tracking on and the saturated bank hammered | at most 256 cycles | COHRH | `make test TEST=coh_latency_rh SEED=n` |
 | Activations of a held bank beyond RAAMMT | at most 25 plus H, the specification's margin | RHHOLD | `make test TEST=rh_hold SEED=n` |
 | Sustained dispatch with row-hammer tracking on (RAAIMT 32, REF_DEC 16) against off, from the same state | at least 0.97 per subchannel, within 0.01 of the off figure | 0.975 or more on; 0.0065 to 0.0084 below off on seeds 1 to 3 of the default build and 0.0012 to 0.0020 on seed 2 of the min build, with 26 to 30 management operations per subchannel in the window; seed 1 of the default build gives 0.0131 when its traffic starts 2,000 cycles later, see Known issues | `make test TEST=dispatch_rate_rh SEED=n` |
-| Line and branch coverage | at least 90% each | default: 100.0% of lines, 99.2% of branches, 68 of 68 cover points; min: 99.9%, 95.8%, 62 of 68 (the 6 coherent points cannot occur) | `make coverage` |
-| Formal proofs at 8 entries and 4 banks | every property proved | 9 of 9 proved without a bound (PDR or k-induction), the longest in 89 s | `make formal` |
-| Mutants | every one killed or proved equivalent, at most two waived | 39 mutants: 33 killed, 4 proved equivalent, 2 waived (see Known issues) | `make mutants` |
+| Line and branch coverage | at least 90% each | default: 99.8% of lines, 99.1% of branches, 71 of 71 cover points; min: 99.7%, 96.4%, 65 of 71 (the 6 coherent points cannot occur) | `make coverage` |
+| Formal proofs at 8 entries and 4 banks | every property proved | 9 of 9 proved without a bound (PDR or k-induction), the longest in 53 s | `make formal` |
+| Mutants | every one killed or proved equivalent, at most two waived | 41 mutants: 34 killed, 5 proved equivalent, 2 waived (see Known issues) | `make mutants` |
 | Clock, synthesized netlist, ASAP7 slow corner | 2.78 ns | met by the synthesis estimate (+32 ps default, +104 ps min); the netlist before repair misses by 296.9 ps (default) and 233.2 ps (min) between registers, on the turn at a full bank's last place into the hazard CAM, and by 343.5 ps in the default build from the back-end return into the ROB's coherent release queue, see Known issues | `make synth` |
 | Layout, each unit at full size, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2.78 ns | unit by unit at full size, 7 units of the default build and 5 of the min build: every one routed with no DRC violation and met setup and hold at both corners; worst setup slack at WC +43.5 ps (min subchannel) and +72.3 ps (subchannel), every other unit +432.2 ps or more; worst hold slack at BC +16.3 ps (activation tracker); the subchannel, CSR and activation tracker of both builds were laid out on the design as it stands, the port, the ROB and the coherent port on the design just before activation tracking, which did not change them | `make pnr`, `make pnr BUILD=min` |
 | Equivalence of each routed unit netlist with its RTL | proved | all 12 routed unit netlists of `make pnr` and `make pnr BUILD=min` proved equal to their RTL, each on the design it was laid out from (see the layout row) | `make pnr-equiv` |
@@ -212,6 +212,15 @@ completes.
   coherent release queue alone, and failing once both are in. Why the read
   waits 2 cycles longer than the target is not yet known: the
   specification's bound for this case is 244 cycles.
+- CI takes about twice the requirements' half hour, and would pass CI's
+  two-hour limit on a 2-core machine. On the 8-core machine, which also ran
+  a synthesis at low priority and two other simulations, the steps of
+  `.ci/run` took 42 s (lint), 2,573 s (test), 3 s (elab), 636 s (coverage),
+  72 s (formal) and 342 s (mutants), about 61 minutes. They used about
+  23,400 CPU-seconds, 17,101 of them in the suite, where the simulator
+  compiles the design again for every one of the 380 runs. The suite grew by
+  32 lines with activation tracking. Compiling each build once for the whole
+  suite would remove most of the compile time; it has not been tried.
 - The coherent wait exceeds 256 cycles when every coherent read of a
   subchannel goes to other rows of the saturated bank: `coh_starve` seed 11
   measures 408 cycles. The bank's own row-miss time for the 15 reads ahead
