@@ -138,8 +138,8 @@ unless stated.
 | ROB release, 3 ports, random banks | at least 1.94 lines per cycle | 1.991 lines per cycle | `make unit` |
 | Coherent read data, back-end return to ReadData | at most 40 cycles (the specification's bound) | 6 to 16 cycles in `coh_random` and `release_soak`, 21 in `coh_rsp_mix` with returns of two lines a cycle and WriteAcks owed; 35 to the ROB's output in the full-rate phase of the ROB bench | `make test TEST=coh_rsp_mix`, `make unit` |
 | Turns at a full bank's last place | every port with an eligible head at least once in every 16 W + 1 takings (the specification's rule) | no wrong turn among 727 judged in `bank_share` and 347 in `refresh_sb_stream`; longest run 16 at equal weights and 48 at 3:1, where port 0 takes 75.2% of 2,000 places | `make test TEST=bank_share SEED=n` |
-| Coherent wait with row-hammer tracking on and the saturated bank hammered | at most 256 cycles | COHRH | `make test TEST=coh_latency_rh SEED=n` |
-| Activations of a held bank beyond RAAMMT | at most 25 plus H, the specification's margin | RHHOLD | `make test TEST=rh_hold SEED=n` |
+| Coherent wait with row-hammer tracking on and the saturated bank hammered | at most 256 cycles | worst wait 210 to 249 cycles per subchannel on seeds 1 to 10, with the saturated bank taking about 1,100 ACTs and its count peaking at 81, below RAAMMT (192) | `make test TEST=coh_latency_rh SEED=n` |
+| Activations of a held bank beyond RAAMMT | at most 25 plus H, the specification's margin | 0 ACTs while held, 3,935 held cycles with 2 row hits sent (seed 1 default); seed 2 of the min build fails its own row-hit check, see Known issues | `make test TEST=rh_hold SEED=n` |
 | Sustained dispatch with row-hammer tracking on (RAAIMT 32, REF_DEC 16) against off, from the same state | at least 0.97 per subchannel, within 0.01 of the off figure | 0.975 or more on; 0.0065 to 0.0084 below off on seeds 1 to 3 of the default build and 0.0012 to 0.0020 on seed 2 of the min build, with 26 to 30 management operations per subchannel in the window; seed 1 of the default build gives 0.0131 when its traffic starts 2,000 cycles later, see Known issues | `make test TEST=dispatch_rate_rh SEED=n` |
 | Line and branch coverage | at least 90% each | default: 99.8% of lines, 99.1% of branches, 71 of 71 cover points; min: 99.7%, 96.4%, 65 of 71 (the 6 coherent points cannot occur) | `make coverage` |
 | Formal proofs at 8 entries and 4 banks | every property proved | 9 of 9 proved without a bound (PDR or k-induction), the longest in 53 s | `make formal` |
