@@ -212,7 +212,7 @@ completes.
   coherent release queue alone, and failing once both are in. Why the read
   waits 2 cycles longer than the target is not yet known: the
   specification's bound for this case is 244 cycles.
-- CI takes about twice the requirements' half hour, and would pass CI's
+- CI takes about twice the requirements' half hour, and would exceed CI's
   two-hour limit on a 2-core machine. On the 8-core machine, which also ran
   a synthesis at low priority and two other simulations, the steps of
   `.ci/run` took 42 s (lint), 2,573 s (test), 3 s (elab), 636 s (coverage),
